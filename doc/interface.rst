@@ -667,7 +667,7 @@ offset         name                access  fields
                                            [2] ``APPLY_ABORTED``, [5:4]
                                            ``PORT_STOPPED``, [9:8] ``PORT_DRAINED``,
                                            [23:16] ``EPOCH``
-0x00C          ``PORT_ENABLE``     RW      [1:0] shadow enables; [17:16] active
+0x00C          ``PORT_ENABLE``     RW      [1:0] shadow enables, [17:16] active
                                            enables (RO)
 0x010          ``QUIESCE``         RW      [1:0] quiesce command per port
 0x014          ``DROP_STICKY``     W1C     [1:0] stream drop in force per port
@@ -742,8 +742,23 @@ Codes 1 to 4 count one event per burst, code 5 one per ownership request,
 code 6 one per B response, codes 7 and 8 one per R beat, code 9 one per R
 beat or B response, code 10 one per snoop, codes 11 and 12 one per apply and
 code 13 one per piece. Code 15 counts once for each unit that finds an
-illegal state. For codes 8 and 9 ``ERR_ADDR`` holds the ACE ID of the beat or
-response, because no address is known for it.
+illegal state.
+
+The record of an event holds the following. Fields shown as 0 read as zero.
+
+========  ==============================  ==========================================
+code      ``ERR_INFO.PORT`` and ``ID``    ``ERR_ADDR``
+========  ==============================  ==========================================
+1 to 4    port and AXI ID of the burst    start address of the burst
+5, 6      0                               address of the line
+7         port and AXI ID of the read     address of the device beat
+8, 9      0                               ACE ID of the beat or response
+10        0                               ``ace_acaddr`` of the snoop
+11, 12    0                               0
+13        port and AXI ID of the write    address of the first byte of the piece
+15        not specified                   not specified
+========  ==============================  ==========================================
+
 An error response to an Evict is logged with code 6 like a WriteBack error
 and sets the same interrupt bits, although no data are lost because the
 line was clean.

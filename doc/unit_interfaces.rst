@@ -71,7 +71,7 @@ Retire: commit and drop
 -----------------------
 
 ``trk_lb_retire_valid_s0[p]`` and ``trk_lb_retire_s0[p]`` (``retire_t``) retire
-one entry of port ``p``; both ports may retire in one cycle.
+one entry of port ``p``, and both ports may retire in one cycle.
 ``trk_lb_retire_lines_s0[p]`` carries the same retire as a line bit (bit
 ``line`` set while ``trk_lb_retire_valid_s0[p]`` is high, all zero
 otherwise), and the line buffer selects the retired line with it. An entry retires
