@@ -110,7 +110,8 @@ Tests
 -----
 
 Every test below is in the regression list and runs under ``make test``.
-The state column gives the result of the last run.
+The state column gives the result of the regression run reported in the
+README.
 
 A run that fails is kept in the suite, listed with its reason in
 ``dv/tests/cases/known_failures.list`` and in the README's known issues.
@@ -165,6 +166,12 @@ Writes and errors
        windows of each port. SLVERR, one code 2 event with port, ID and
        address, no ACE transaction and no byte written, then the aligned
        bursts land
+     - passes
+   * - ``err_disabled_order``
+     - writes and reads on the ports disabled by reset, well formed and with
+       FIXED, reserved, 5-beat WRAP or 16-byte beats. SLVERR and one code 3
+       event each with port, ID and address, because the port check comes
+       first. Writes land once the ports are enabled
      - passes
    * - ``err_wlast``
      - early and late WLAST on two-line bursts with a whole first piece,
@@ -446,7 +453,7 @@ Robustness
        lines and non-coherent writes on both ports, one WriteBack per line,
        one WriteNoSnoop per burst, final memory. A WriteBack or WriteNoSnoop
        held 2,000 cycles fails the run
-     - fails, known issue
+     - passes
    * - ``illegal_state_fatal``
      - an upset forces an unused encoding into the apply state register in
        the middle of a drain. Code 15, ``FATAL``, the unit holds its stopped
@@ -456,7 +463,7 @@ Robustness
      - the interconnect holds AWREADY low until it sees WVALID, as AXI4
        allows. A committed full line must raise WVALID for its WriteBack
        while AWVALID waits
-     - fails, known issue
+     - passes
 
 System
 ~~~~~~
@@ -580,11 +587,11 @@ out before the apply ended.
      - checks
      - state
    * - ``system_random``
-     - every feature at once as above, seeds 1 to 10. Reports its longest
-       ``apply time``, which is outside the target's conditions, and how
-       often each error log check was exact. A wrong ``ERR_INFO`` record
+     - every feature at once as above, seeds 1 to 10 and 112. Reports its
+       longest ``apply time``, which is outside the target's conditions, and
+       how often each error log check was exact. A wrong ``ERR_INFO`` record
        fails the run at its end, so the later checks still run
-     - fails on seeds 2 to 7 and 10 (``ERR_INFO``), known issue
+     - passes
    * - ``apply_bound_random``
      - every apply within its bound under the target's conditions, seeds 1
        to 8. Reports its longest ``apply time``
@@ -621,8 +628,17 @@ Cover points and error log
      - passes
    * - ``b_queue_rack_hold``
      - port 0 holds BREADY low while 16 single-line bursts and 2 error
-       bursts complete, then three ready streams in a new line are filled. No RACK while BREADY is low, RACK
-       after it rises (27 to 49 cycles after the fill in ``make coverage``)
+       bursts complete, then three ready streams in a new line are filled.
+       No RACK while BREADY is low, RACK after it rises (27 to 49 cycles
+       after the fill in ``make coverage``)
+     - passes
+   * - ``b_queue_full``
+     - with BREADY low, three writes fill a port's B queue to three and a
+       fourth waits for room, with an error burst of the same or another ID
+       behind it. One BREADY cycle lets the tracker B and the error-burst B
+       enter in one cycle, so the queue holds 4. Six rounds alternating the
+       ports, then random traffic with error bursts and B backpressure. B
+       order per ID and the error log of each round
      - passes
    * - ``evict_no_free_line``
      - two-beat partial writes to 40 lines with ``LOW_WATER`` 6, then to 48
@@ -919,15 +935,18 @@ The points below need directed stimulus at the top level.
      - RACK held while the ready writes wait for B credit. Verilator counts
        the ``[* 5]`` repetition form of this point
    * - ``g_port[*].bq_full_c``
-     - none yet
-     - ``b_queue_rack_hold`` keeps BREADY low while 16 bursts and 2 error
-       bursts of port 0 complete, and does not reach it
+     - ``b_queue_full``
+     - a single BREADY cycle while a tracker B and an error-burst B wait for
+       the last two entries
    * - ``evict_alloc_c``
-     - none yet
-     - ``evict_pressure`` and ``evict_no_free_line`` merge into held lines
-       under continuous low-water picks, make lines whole while further
-       pieces for them arrive, and write with no free line, and do not reach
-       it. The specification gives no eviction reason tied to allocation
+     - none
+     - a held coherent line closed because a non-coherent piece of its
+       address waits for it. A held coherent line keeps the window it was
+       placed under, and an apply changes a window's coherent bit only once
+       none of its lines is held, so legal stimulus is not expected to reach
+       this point. Only the apply step of that argument is proved
+       (``hb_apply_close``). The point is listed in
+       ``dv/tests/cases/known_failures.list``
 
 Protocol models
 ---------------
@@ -948,7 +967,7 @@ properties with SymbiYosys in nine runs. Each group has a harness in
 ``dv/formal/`` that instantiates the real units and constrains only their inputs, each
 assumption marked by a short label. Reduced sizes are set through the
 package size defines (``HB_NUM_LINES``, ``HB_NUM_TRK``, ``HB_NUM_WINDOWS``,
-``HB_AXI_ID_W``) in the ``read_slang`` line of each ``.sby`` file, so no
+``HB_NUM_RD_SLOTS``, ``HB_AXI_ID_W``) in the ``read_slang`` line of each ``.sby`` file, so no
 source file is copied or edited. Yosys takes only immediate assertions and
 one-expression ``assert property``, so each harness registers one violation
 flag per property and asserts that it stays low.
