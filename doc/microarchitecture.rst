@@ -11,9 +11,7 @@ with WriteBack. Reads go out as ReadOnce or ReadNoSnoop after a hazard check
 against the line buffers.
 
 The behaviour at the ports is specified in ``interface.rst`` and the signals
-between units in ``unit_interfaces.rst``. This note covers how each unit
-reaches that behaviour, at the level a reviewer needs to check the ordering,
-the hazards and the budgets.
+between units in ``unit_interfaces.rst``.
 
 .. list-table::
    :header-rows: 1
