@@ -1,46 +1,63 @@
 # Holmfirth-IOCB
 
-Holmfirth-IOCB is an I/O-coherent bridge with strictly ordered writes. It joins two 64-bit AXI4 device ports to a 128-bit port that speaks a subset of AMBA ACE, for a quad-core cluster's shared L2. Each write takes a 64-byte line buffer, gains Unique ownership of its line without waiting for older writes, and becomes visible only when every older write of its ordering stream has committed. Address windows, ordering modes and port enables are changed under live traffic through shadow registers and an apply sequence that stops only the affected ports.
+Holmfirth-IOCB Version 1.0 is an I/O-coherent bridge with strictly ordered writes, which joins two 64-bit AXI4 device ports to a 128-bit port on a subset of AMBA ACE for a quad-core cluster's shared L2. The release contains the RTL, the testbench with its reference model and unit benches, the formal harnesses, the Murphi protocol models, the lint, synthesis and layout flow scripts, the specification in `doc/` and the C register header.
+
+Each write takes a 64-byte line buffer, gains Unique ownership of its line without waiting for older writes, and becomes visible only when every older write of its ordering stream has committed. Address windows, ordering modes and port enables are changed under live traffic through shadow registers and an apply sequence that stops only the affected ports.
 
 ```
- dev0 AXI4 ─┐                                          ┌─ AR/R/RACK ─┐
-            ├─ hb_ingress ── alloc ─┬─ hb_tracker       │             │
- dev1 AXI4 ─┘  (windows, W-before-  │  (32 writes,      │             │
-     ▲          AW buffer, pieces,  │   dependency      │             │
-     │          B queues)           │   matrix, commit) │   ACE port  │
-     │              │ AR            │        │          │   (subset)  │
-     │          hb_read_path ───────┼── hb_line_buffer ─┤ hb_ace_master
-     └── R ──── (hazard, ROB)       │  (32 lines, CAM,  │  (AR/AW/W/B │
-                                    │   2-slot data RAM)│   limits)   │
- APB ─── hb_regs (shadow/active,    │        │          │             │
-  irq ◄── quiesce, drain, epoch,    └──── hb_snoop ─────┴─ AC/CR/CD ──┘
-          error log)
+            ┌──────────────┐  pieces, W words  ┌────────────────┐  ownership,   ┌───────────────┐
+ dev0 AXI4 ─┤ hb_ingress   ├──────────────────►│ hb_line_buffer │  writes       │ hb_ace_master ├─ AR R RACK
+ dev1 AXI4 ─┤ windows,     │◄─── placement ────┤ 32 lines, CAM, ├──────────────►│ AR AW W B,    ├─ AW W B WACK
+  AW W B AR │ W buffer,    │                   │ two-slot RAM,  │◄──────────────┤ limits, RACK  │
+            │ pieces, B    │                   │ eviction       │  fills, B,    │               │
+            └──┬────────┬──┘                   └──┬───┬─────┬───┘  RAM reads    └───────┬───────┘
+               │ AR     │ B, credit       alloc,  │   │     │ line state,               │ AR, R
+               │     ┌──┴─────────┐       retire, │   │     │ take, CD reads            │
+               │     │ hb_tracker ├───────────────┘   │  ┌──┴───────┐                   │
+               │     │ 32 entries │  line status      │  │ hb_snoop ├─ AC CR CD         │
+               │     └────────────┘                   │  └──────────┘                   │
+            ┌──┴───────────┐  held lines, close       │                                 │
+ dev R ◄────┤ hb_read_path ├──────────────────────────┘                                 │
+            │ hazard, ROB  ├────────────────────────────────────────────────────────────┘
+            └──────────────┘
+
+            ┌──────────────┐
+ APB ───────┤ hb_regs      ├─ configuration to the units, status and errors back
+ irq ◄──────┤ shadow copy, │
+            │ apply, log   │
+            └──────────────┘
 ```
 
 ## Features
 
-- Two AXI4 slave ports with 16 IDs each, INCR and WRAP bursts of any legal length and size, narrow and unaligned transfers, W data ahead of its address (16-beat buffer per port), beat count from AWLEN only.
-- 16-entry window table (base and limit at 4 KB, enable, coherent, strict, port mask) with shadow and active copies.
-- 32 write trackers with a 32 x 32 dependency matrix. Strict windows order every write of a port, relaxed windows order writes of one AXI ID. Up to one commit per port per cycle.
-- 32 line buffers with two data slots per line, so a commit is a flip of a byte-select mask and a snoop always finds the committed image. Write combining, idle and low-water eviction, Evict for clean lines.
-- ACE subset: ReadUnique, MakeUnique (whole-line stream head only), ReadOnce, ReadNoSnoop, WriteBack, Evict, WriteNoSnoop, with the AC, CR and CD snoop channels. Outstanding limits per class, RACK held until the writes eligible at the ownership response have committed. W beats are offered as soon as they are buffered, without waiting for AWREADY.
-- Snoop responder with a registered AC lookup and CR two cycles after the AC handshake, CD read from the line RAM with priority, lost-line re-request, and cancel of a WriteBack that has not been issued.
-- Read path with 16 reorder slots, per-ID order, hazard check against held lines that closes a line a read waits on.
-- Drop of a failed write and everything ordered behind it, sticky until software clears it, so a flag never lands without its data.
-- APB4 registers answered from flops with one wait state, apply sequence with per-port quiesce, drain, one-cycle epoch switch and drain timeout, an error log with an exact event count and a record overflow flag, and an interrupt.
-- Sizes set by package constants with overridable defaults (`HB_NUM_LINES`, `HB_NUM_TRK`, `HB_NUM_WINDOWS`, `HB_NUM_RD_SLOTS`, `HB_AXI_ID_W`), used by the layout and the formal proofs at reduced sizes.
+- Two AXI4 slave ports with 16 IDs each take INCR and WRAP bursts of any legal length and size, narrow and unaligned.
+- W data may arrive ahead of their address and wait in a 16-beat buffer per port. The beat count comes from AWLEN only, never from WLAST.
+- Each burst is decoded against a 16-entry window table (4 KB pages, enable, coherent, strict, port mask).
+- 32 write trackers with a 32 x 32 dependency matrix commit each stream in arrival order. Strict windows order every write of a port, relaxed windows the writes of one AXI ID.
+- Each new line requests Unique ownership without waiting for older writes, with ReadUnique, or with MakeUnique when a stream head writes the whole line.
+- 32 line buffers with byte masks and two data slots per line. Partial writes from both ports and from several streams merge into one line, and later writes combine into an owned line.
+- Lines are written back with WriteBack, or released with Evict when clean, on idle time, a low-water mark of free lines, a waiting read or a window change.
+- Writes to non-coherent windows go out as WriteNoSnoop in stream order.
+- The ACE port uses only ReadOnce, ReadUnique, MakeUnique, WriteBack, Evict, ReadNoSnoop and WriteNoSnoop with the AC, CR and CD channels, with outstanding limits per class.
+- Every snoop gets its CR two cycles after the AC handshake and never waits on a commit. A snooped line with uncommitted writes is requested again, and its streams wait behind it.
+- Reads go out as ReadOnce or ReadNoSnoop through 16 reorder slots, in order per ID, after a hazard check against held lines.
+- A write whose ownership request or WriteNoSnoop fails is dropped with everything ordered behind it, and its stream stays marked until software clears it, so a flag never lands without its data.
+- Reconfiguration runs under traffic: shadow copies, per-port quiesce, drain of the affected trackers, a one-cycle epoch switch and a drain timeout. Ports the change does not touch keep running.
+- APB4 registers answer from flops with one wait state. An error log keeps the first event and an exact count, and an interrupt reports errors, drops and finished applies.
+- Sizes are package constants with overridable defaults (`HB_NUM_LINES`, `HB_NUM_TRK`, `HB_NUM_WINDOWS`, `HB_NUM_RD_SLOTS`, `HB_AXI_ID_W`), which the layout and the formal proofs reduce.
 
 ## Layout
 
 | folder | contents |
 |---|---|
 | `rtl/` | SystemVerilog sources, `hb_iocb.f` lists the whole design |
-| `dv/` | top-level testbench, tracker and line buffer unit benches, bound checkers, formal harnesses, gate-level driver, test lists, planted-bug table |
+| `dv/` | top-level testbench, tracker and line buffer unit benches, bound checkers, formal harnesses, gate-level driver, test lists, planted-bug table, coverage exclusions |
 | `doc/` | specification (reStructuredText), starting with `interface.rst` |
 | `model/` | Murphi models of the ownership and commit protocol |
 | `syn/` | elaboration check, synthesis, timing and layout scripts, one flow config and SDC |
-| `sw/` | C register header |
+| `sw/` | C register header `hb_iocb_regs.h` |
 | `scripts/` | test, coverage, formal and planted-bug runners |
+| `.ci/` | CI entry point `run` |
 
 ## Use
 
