@@ -193,8 +193,8 @@ too, directly or through other dropped writes, and so is every other write
 that was waiting in the same line. Each dropped write answers SLVERR in its
 burst's B, and the drop sets ``IRQ_STATUS.DROP``.
 
-**Sticky drop.** Every dropped write also marks its stream on its port: the
-whole port if the dropped write was strict, otherwise its AXI ID. A strict
+**Sticky drop.** Every dropped write also marks its stream on its port. A
+strict write marks the whole port and any other write its AXI ID. A strict
 write dropped behind a relaxed one therefore marks the whole port. Every write
 of a marked stream that is placed later is dropped with SLVERR, and each of
 its pieces is logged with code 13. A strict write on a port with any marked
@@ -533,7 +533,7 @@ Snoop channel
 A snoop is looked up against the bridge's line state as it stands in the
 cycle of the AC handshake. A line whose ownership response completes after
 the handshake is not held. A write that commits in the handshake cycle is
-ordered before the snoop: the CD data contain it and PassDirty counts it.
+ordered before the snoop, so the CD data contain it and PassDirty counts it.
 From the next cycle no write commits into the line until its snoop data have
 been read out and its CR handshake has taken place.
 
@@ -700,8 +700,9 @@ offset         name                access  fields
 written: 0 becomes 1 and a value above the maximum becomes the maximum. A
 ``LOW_WATER`` of at least one guarantees that a write to a new line always
 finds a line buffer, because an owned partial line is closed whenever no line
-is free, closing or evicting. Every window and both port enables reset to
-zero, so until an apply has loaded a configuration every device access is
+is free, closing or evicting. Fields without a reset value in the table
+reset to zero. Every window and both port enables therefore start disabled,
+and until an apply has loaded a configuration every device access is
 answered as an access to a disabled port.
 
 ``IRQ_STATUS.ERROR`` is set by every logged event, ``APPLY_DONE`` at the end
@@ -840,8 +841,10 @@ staged, and a write to it during an apply takes effect for the running
 drain. Drain cycles are counted from 1 in cycle 3. Unless the apply switches
 in it, drain cycle ``DRAIN_TIMEOUT`` (drain cycle 1 for a value of 0) aborts
 the apply (code 12, ``APPLY_ABORTED``). The old configuration stays active
-and the ports resume. Because a switch needs two complete drain cycles, a
-``DRAIN_TIMEOUT`` below 2 always aborts.
+and the ports resume. The close of step 3 takes effect at the end of drain
+cycle 1 at the earliest, also when no window changes, and the drain counts as
+complete only after it. The earliest switch is therefore in drain cycle 3,
+and a ``DRAIN_TIMEOUT`` below 3 always aborts.
 
 An apply completes within 256 cycles of the ``APPLY`` write under full write
 traffic when every burst accepted on an affected port is at most 16 beats

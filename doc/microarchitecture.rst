@@ -241,8 +241,8 @@ a line bit, the OR of the picked entry's line decode, so the line buffer does
 not decode a muxed line index at the end of the retire path.
 
 **Sticky drop.** Every entry that is poisoned, by a line error, by spread or
-at placement, marks its stream in a per-port mark set: the whole port for a
-strict entry, its ID otherwise. A piece placed later in a marked stream, or a
+at placement, marks its stream in a per-port mark set. A strict entry marks
+the whole port and any other entry its ID. A piece placed later in a marked stream, or a
 strict piece on a port with any marked ID, is placed already poisoned and
 logged with code 13. Software clears the marks through ``DROP_STICKY``, and a
 mark set in the cycle of the clear stays. Ending the drop at the first error

@@ -138,8 +138,8 @@ Sticky drop
 -----------
 
 When an entry of port ``p`` is poisoned, by a line error, by spread or at
-placement, the tracker remembers its stream: the whole port if the entry was
-strict, else its ID. ``trk_reg_drop_sticky_q[p]`` is high while any mark of
+placement, the tracker marks its stream. A strict entry marks the whole port
+and any other entry its ID. ``trk_reg_drop_sticky_q[p]`` is high while any mark of
 the port is set. Every later piece of a marked stream is poisoned at
 placement until ``reg_trk_drop_clear_q[p]`` pulses, and a strict piece placed
 while any ID of the port is marked is poisoned too. A mark set in the cycle
@@ -162,7 +162,7 @@ the engine must not expect a raised valid to stay high.
 an ownership request, already registered in the engine. The line buffer
 never refuses it. A beat with ``has_data`` writes all 16 bytes of the word
 into the visible slot of each byte (``sel``). The beat with ``last`` ends the
-request: with ``err`` the line fails, else it becomes owned at that clock
+request. With ``err`` the line fails, else it becomes owned at that clock
 edge and ``pass_dirty`` marks the image dirty. A MakeUnique answer is one
 beat with ``last`` and without ``has_data``.
 
@@ -171,8 +171,8 @@ write transaction of the line. After a WriteBack or Evict the line is free.
 After a WriteNoSnoop the line's entry may commit (OKAY) or is dropped (error).
 
 ``lb_ace_rack_ok_s0[l]`` is high when RACK for the line's finished ownership
-request may be sent: the line is owned, closing or evicting and
-``trk_lb_rack_hold_s0[l]`` is low. A line that a snoop has taken is lost or
+request may be sent, which is while the line is owned, closing or evicting
+and ``trk_lb_rack_hold_s0[l]`` is low. A line that a snoop has taken is lost or
 snooped from the next cycle, so its bit is low. No RACK can wait for such a
 line, because the interconnect snoops a line only after the RACK of the
 request that gave it. RACK for an ownership request answered with an error

@@ -1095,7 +1095,7 @@ testbench:
 
 In simulation the B order and table checks follow every burst rather than
 one chosen burst. The watched W beat needs a data value that no other beat
-shares, so the testbench checks beat counts instead: a settled port has
+shares, so the testbench checks beat counts instead. A settled port has
 taken at least the beats its AWs announced, and never more than those plus
 the W buffer depth.
 
