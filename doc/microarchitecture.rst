@@ -844,16 +844,15 @@ bound holds up to 116 beats and a 256-beat burst can take about 400 cycles.
 Without the limit of 4 non-coherent pieces, 16 serial round trips would take
 640 cycles.
 
-Chain C is optimistic. We measured it with
-``apply_bound_random`` under the target's conditions:
+Chain C is optimistic, and ``apply_bound_random`` exceeds the bound under
+the target's conditions (README, known issue 1) for these reasons:
 
 * An ordered WriteNoSnoop round trip takes 51 cycles, not 40. The AW is
   followed by 4 W beats, the B arrives 40 cycles after the last one, and the
   next AW of the stream leaves 6 cycles after the B (WACK, commit flag,
   retire, row clear, write queue and AW register).
 * The burst held in the decode stage has already had its AW handshake, so
-  its pieces join the chain after the 4 in flight. With six serial pieces
-  on each port (seed 7, window 0 to coherent) the apply took 304 cycles.
+  its pieces join the chain after the 4 in flight.
 * A non-coherent burst of more than 4 pieces costs one round trip per line
   (about 6 cycles per beat) rather than the one cycle per beat beyond 16
   that the interface allows, so a 64-beat burst takes about 400 cycles on
