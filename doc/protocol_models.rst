@@ -75,8 +75,7 @@ next data word arrives, an AC handshake and its line, and a fill end or an
 eviction step on a line. An eviction step is a close decision (for any
 reason, a read that closes the line included), the WriteBack taken by the
 ACE engine, or its B. The rule computes every decision from flop state and
-writes the tables at the edge. Lines are a scalarset, so rumur folds the two
-line orders into one state.
+writes the tables at the edge.
 
 The tables are the line state, the span mask of live entries, the strobe
 mask of received bytes, the ``sel`` mask, the two data slots, the
@@ -84,6 +83,25 @@ mask of received bytes, the ``sel`` mask, the two data slots, the
 dependency bits and RACK hold. Placement is one piece per cycle, retire is up
 to one per port per cycle, and a fill makes the line owned at the edge of its
 last beat.
+
+Each mix of idle and busy inputs has a ruleset of its own, so every cycle is
+exactly one rule instance. A piece that would stall, and a fill end or
+eviction step that would change nothing, are not offered, because the idle
+input gives the same next state.
+
+Lines and tracker entries are scalarsets, so rumur keeps one state for every
+renaming of either. A piece takes any free entry. This loses nothing,
+because a free entry holds no field and no row bit points at it, and only
+the oldest entry of a port can have a clear row. The model asserts the
+latter at every retire.
+
+A slot byte that holds neither the visible byte nor a received one is
+undefined. This covers the old visible byte once a commit flips ``sel``,
+both slots of a free line, and the visible bytes of a lost line once it
+requests again, since the refill writes every visible byte (as the RAM
+arbiter of the line buffer does). A free tracker entry keeps no port,
+sequence or line. rumur stops at any read of an undefined value, so the
+model also shows that it never uses these bytes.
 
 The snoop runs in three cycles, as in the snoop responder:
 
@@ -208,10 +226,10 @@ MM-3   without cancelling, a snoop to a closing    eviction requested and an AC 
 PM-2 was a gap in the first pipeline model, which let the interconnect snoop
 before RACK. MM-1 was a slip in the first version of the model's drop rule,
 and the test guards the RTL against the same slip. With the retire bypass
-removed the pipeline model did not finish inside its five-minute budget, so
-that rule is decided but not shown by a counterexample. Its directed test is
-a strict stream whose second piece is placed in the cycle its first piece
-commits.
+removed, the pipeline model fails its liveness check. A piece placed in the
+cycle that an older piece of its port commits keeps a row bit that nothing
+clears, so it never commits. Its directed test is a strict stream whose
+second piece is placed in the cycle its first piece commits.
 
 The registered snoop lookup gave no new finding. We looked in particular at
 the events that the freeze does not hold in the handshake and lookup cycles
@@ -225,8 +243,8 @@ and ``wr_shown_unless_frozen_a``).
 Sizes, cuts and run times
 -------------------------
 
-Run times are wall times with rumur ``--threads 1`` or ``--threads 2``.
-``make model`` uses every core and stops each model after five minutes. The
+The message run times are wall times with rumur ``--threads 1`` or
+``--threads 2``. ``make model`` uses every core and stops each model after five minutes. The
 message runs were timed on a shared machine whose load left each thread
 about a third of a core. The four-line run used 93 s of CPU time on one
 thread and 88 s on two.
@@ -252,29 +270,47 @@ fifth more states than three lines. The remaining cuts leave out:
 * relaxed streams and same-ID ordering (both streams are strict);
 * WriteNoSnoop lines, reads, and reconfiguration.
 
-The pipeline model with the registered lookup was run with two threads
-(rumur ``--threads 2``) for the shipped options and with one thread for the
-others. The times are for the model binary alone, and rumur and gcc add about
-8 s. A second run of the shipped model took 270 s while another run shared
-the machine for a few seconds. Most of the time goes to the liveness check
-after the search, so the model is close to its five-minute budget, and any
-growth must come with a cut.
+The pipeline figures are from ``make model`` (``make model
+MODELS=hb_pipeline`` for the model alone), which lets rumur use all eight
+cores for the search. The liveness check after the search runs on one
+thread. The machine was shared with other jobs at a load average of 13 to
+17, and the loaded run added eight busy loops to that. The model time is the
+one the model binary reports, which ``make model`` stops after 300 s. The
+time of the whole target adds rumur and gcc.
 
-==========================================  ==========  ===========  ======================
-run                                         states      time         result
-==========================================  ==========  ===========  ======================
-pipeline (shipped), two threads             201,495     247 s        no error
-pipeline, ``FREEZE_COMMITS`` false          19,277      14 s         commit in lookup cycle
-pipeline, ``FREEZE_WRITES`` false           18,723      15 s         owned line not stolen
-pipeline, ``DIRTY_WITH_COMMITS`` false      19,766      13 s         PassDirty misses commit
-pipeline, ``PLACE_BYPASS`` false            5,739       2 s          PM-1
-pipeline, ``COMMIT_OK_NEXT`` false          34,640      28 s         PM-3
-==========================================  ==========  ===========  ======================
+=================================  ==========  ==========  ===============  ==========
+run                                states      model       ``make model``   result
+=================================  ==========  ==========  ===============  ==========
+pipeline, shared machine           87,440      33 s        56 s             no error
+pipeline, eight busy loops added   87,440      126 s       211 s            no error
+=================================  ==========  ==========  ===============  ==========
 
-The option runs stop at the first error. The run with
-``ALLOC_RETIRE_BYPASS`` false was not repeated for the registered lookup. The
-earlier pipeline model, with the lookup in the handshake cycle, did not
-finish it within 280 s.
+Each decision is shown by counterexample on a copy of the model with its
+option set to false, built and run as ``make model`` does, on the shared
+machine. These runs stop at the first error, so their state counts depend
+on the thread timing. The ``ALLOC_RETIRE_BYPASS`` run ends in the liveness
+check after a full search.
+
+==========================================  ==========  ========  ===========================
+option set to false                         states      time      result
+==========================================  ==========  ========  ===========================
+``FREEZE_COMMITS``                          10,114      1 s       commit in lookup cycle
+``FREEZE_WRITES``                           3,369       < 1 s     owned line not stolen
+``DIRTY_WITH_COMMITS``                      3,226       < 1 s     PassDirty misses commit
+``PLACE_BYPASS``                            3,614       < 1 s     PM-1
+``COMMIT_OK_NEXT``                          3,822       < 1 s     PM-3
+``ALLOC_RETIRE_BYPASS``                     113,367     73 s      stale row bit, no commit
+==========================================  ==========  ========  ===========================
+
+With ``RACK_HOLD`` false the pipeline model finds no error (87,376 states),
+because its interconnect never snoops a line before RACK. The hold is shown
+by MM-2 in the message model.
+
+Most of the time goes to the liveness check. It expands every state that
+the search did not already link to a finished run, and expanding a state
+costs one guard for every rule instance, so the instance count matters as
+much as the state count. Under load the single thread of the liveness
+check takes most of the run (about 100 s of the 126 s above).
 
 The pipeline model leaves out MakeUnique, ownership errors and drops, device
 data spread over several words, the RAM read port arbitration and the ingress
