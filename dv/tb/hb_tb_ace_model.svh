@@ -20,6 +20,7 @@ class hb_tb_ace_txn;
   int                    beats_sent;
   int                    beats_total;
   bit                    err;
+  bit            [  1:0] beat_resp   [int];  // error RRESP by beat index
   bit                    pass_dirty;
   bit            [127:0] wdata       [            $];
   bit            [ 15:0] wstrb       [            $];
@@ -128,6 +129,12 @@ class hb_tb_ace_model;
   int unsigned w_ready_pct;
   int unsigned pass_dirty_pct;
   bit err_lines[bit [25:0]];
+
+  // READ BEAT ERRORS
+  // A ReadOnce or ReadNoSnoop of a listed line answers the listed RRESP on
+  // the listed beats of its own burst (beat 0 first) and OKAY on the others.
+  // The list is taken at the AR, and a whole-line error overrides it.
+  bit [1:0] read_beat_errors[bit [25:0]][int];
 
   // AWREADY WAITS FOR WVALID
   // A slave may hold AWREADY until the first W beat of the write is valid
@@ -277,6 +284,16 @@ class hb_tb_ace_model;
     err_lines[line_of(addr)] = 1;
   endfunction
 
+  function void inject_beat_error(bit [31:0] addr, int beat, bit [1:0] resp);
+    read_beat_errors[line_of(addr)][beat] = resp;
+  endfunction
+
+  function bit [1:0] r_resp(hb_tb_ace_txn txn);
+    if (txn.err) return RESP_SLVERR;
+    if (txn.beat_resp.exists(txn.beats_sent)) return txn.beat_resp[txn.beats_sent];
+    return RESP_OKAY;
+  endfunction
+
   function void error(string reason);
     tb_fail($sformatf("ACE: %s", reason));
   endfunction
@@ -412,6 +429,8 @@ class hb_tb_ace_model;
       txn.beats_total = int'(txn.len) + 1;
     end
     txn.err = err_lines.exists(txn.line);
+    if (txn.is_plain_read() && read_beat_errors.exists(txn.line))
+      txn.beat_resp = read_beat_errors[txn.line];
     txn.pass_dirty = txn.op == ACE_READ_UNIQUE && rng.chance(pass_dirty_pct);
     if (rlast_faults.exists(txn.line)) begin
       txn.rlast_fault = rlast_faults[txn.line];
@@ -796,7 +815,7 @@ class hb_tb_ace_model;
       end
       vif.rid   = r_current.id;
       vif.rdata = (r_current.op == ACE_MAKE_UNIQUE) ? {rng.next(), rng.next()} : data;
-      vif.rresp = {1'b0, r_current.pass_dirty, r_current.err ? RESP_SLVERR : RESP_OKAY};
+      vif.rresp = {1'b0, r_current.pass_dirty, r_resp(r_current)};
       vif.rlast = r_current.beats_sent + 1 == r_current.beats_total;
       case (r_current.rlast_fault)
         RLAST_EXTRA_FIRST: vif.rlast = vif.rlast || r_current.beats_sent == 0;

@@ -100,6 +100,7 @@ class hb_tb_read_piece;
   longint           ace_first_r_cycle;
   int               ace_beats;
   bit        [ 1:0] ace_resp;
+  bit        [ 1:0] ace_beat_resp[$];
 
   function string describe();
     return $sformatf("piece %08h len %0d burst %0d of %s", addr, len, burst, read.describe());
@@ -235,18 +236,21 @@ class hb_tb_read_scoreboard;
     keep.ace_first_r_cycle = first.ace_first_r_cycle;
     keep.ace_beats = first.ace_beats;
     keep.ace_resp = first.ace_resp;
+    keep.ace_beat_resp = first.ace_beat_resp;
     first.issued = second.issued;
     first.ace_id = second.ace_id;
     first.ace_ar_cycle = second.ace_ar_cycle;
     first.ace_first_r_cycle = second.ace_first_r_cycle;
     first.ace_beats = second.ace_beats;
     first.ace_resp = second.ace_resp;
+    first.ace_beat_resp = second.ace_beat_resp;
     second.issued = keep.issued;
     second.ace_id = keep.ace_id;
     second.ace_ar_cycle = keep.ace_ar_cycle;
     second.ace_first_r_cycle = keep.ace_first_r_cycle;
     second.ace_beats = keep.ace_beats;
     second.ace_resp = keep.ace_resp;
+    second.ace_beat_resp = keep.ace_beat_resp;
     if (first.issued && ace_open.exists(first.ace_id) && ace_open[first.ace_id] == second)
       ace_open[first.ace_id] = first;
     if (second.issued && ace_open.exists(second.ace_id) && ace_open[second.ace_id] == first)
@@ -308,7 +312,11 @@ class hb_tb_read_scoreboard;
       if (!piece.issued || piece.ace_beats == 0) take_twin(piece);
       if (!piece.issued || piece.ace_beats == 0)
         tb_fail($sformatf("R beat %0d before its ACE data: %s", beat, piece.describe()));
-      expected = ace.err_lines.exists(piece.line) ? RESP_SLVERR : RESP_OKAY;
+      // Device beat k of a piece is ACE beat k of its read and carries
+      // that beat's response, also when its 16-byte word holds other beats.
+      if (beat - piece.first_beat >= piece.ace_beat_resp.size())
+        tb_fail($sformatf("R beat %0d before its ACE beat: %s", beat, piece.describe()));
+      expected = piece.ace_beat_resp[beat-piece.first_beat];
       // CPU stores are writers too on the lines the CPU agents use, so
       // coherent data of those lines are checked by the CPU scoreboard.
       if (expected == RESP_OKAY && ace.cpu_enable && read.coherent && ace.cpu_line(piece.line))
@@ -493,6 +501,7 @@ class hb_tb_read_scoreboard;
       if (piece.ace_beats == 0) piece.ace_first_r_cycle = sys.cycle;
       piece.ace_beats++;
       piece.ace_resp = resp[1:0];
+      piece.ace_beat_resp.push_back(resp[1:0]);
       if (piece.ace_beats == piece.beats) ace_open.delete(id);
     end
   endfunction
