@@ -239,7 +239,8 @@ Read behaviour
   interleave at piece boundaries and never inside a piece.
 * A beat carries the 8-byte half of its 16-byte word that its address
   selects, so narrow data sit on the byte lanes AXI assigns them. RRESP
-  carries the ACE RRESP[1:0] of the word that holds the beat. RLAST is set
+  carries the ACE RRESP[1:0] of the ACE beat that returned the beat, so two
+  beats in one 16-byte word can carry different responses. RLAST is set
   on beat ARLEN+1 of the burst.
 * ``ace_rready`` never depends on a device ``rready``. A device that holds
   ``rready`` low only stops its own port.
