@@ -20,7 +20,7 @@ class hb_tb_ace_txn;
   int                    beats_sent;
   int                    beats_total;
   bit                    err;
-  bit            [  1:0] beat_resp   [int];  // error RRESP by beat index
+  bit            [  1:0] beat_resp   [          int];  // error RRESP by beat index
   bit                    pass_dirty;
   bit            [127:0] wdata       [            $];
   bit            [ 15:0] wstrb       [            $];

@@ -209,6 +209,7 @@ package hb_tb_pkg;
   `include "hb_tb_tests_handshake.svh"
   `include "hb_tb_tests_decode.svh"
   `include "hb_tb_tests_error_log.svh"
+  `include "hb_tb_tests_rresp.svh"
   `include "hb_tb_tests_cover.svh"
 
 endpackage

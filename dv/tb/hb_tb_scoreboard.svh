@@ -100,7 +100,7 @@ class hb_tb_read_piece;
   longint           ace_first_r_cycle;
   int               ace_beats;
   bit        [ 1:0] ace_resp;
-  bit        [ 1:0] ace_beat_resp[$];
+  bit        [ 1:0] ace_beat_resp     [$];
 
   function string describe();
     return $sformatf("piece %08h len %0d burst %0d of %s", addr, len, burst, read.describe());
