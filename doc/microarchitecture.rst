@@ -530,7 +530,9 @@ that waits there blocks the requests behind it in its queue for the length
 of one read, which only happens when a write follows a read to the same line.
 
 **Reorder slots.** A slot holds the piece record, the count of ACE beats
-written, the offset of the next one and the RRESP of each word. The slot RAM (``hb_ram_2p``, 64 x 128) is written by every
+written, the offset of the next one and the RRESP of each beat, kept at the
+beat's line offset (64 entries a slot) because narrow beats of one word can
+answer differently. The slot RAM (``hb_ram_2p``, 64 x 128) is written by every
 R beat at ``{slot, word}`` and ``ace_rready`` never depends on a device port.
 Per-ID order uses a 16 x 16 dependency matrix as in the tracker. At
 allocation a slot's row is set to the live slots of the same port and ID, and

@@ -13,7 +13,7 @@ module hb_rdp_out
     input logic           [NUM_RD_SLOTS-1:0]                     slot_all_head_s0,
     input rdp_piece_vec_t                                        slot_all_piece_q,
     input logic           [NUM_RD_SLOTS-1:0][    BEAT_CNT_W-1:0] slot_all_rcvd_q,
-    input axi_resp_e      [NUM_RD_SLOTS-1:0][WORDS_PER_LINE-1:0] slot_all_resp_q,
+    input axi_resp_e      [NUM_RD_SLOTS-1:0][    LINE_BYTES-1:0] slot_all_resp_q,
 
     // BEAT BEING WRITTEN
     input logic                       beat_out_valid_s0,
@@ -139,7 +139,7 @@ module hb_rdp_out
 
   always_comb begin
     word_data_s0 = buf_data_q;
-    word_resp_s0 = slot_all_resp_q[cur_slot_s0][cur_word_s0];
+    word_resp_s0 = slot_all_resp_q[cur_slot_s0][cur_ofs_s0];
     if (cur_piece_s0.err) begin
       word_data_s0 = '0;
       word_resp_s0 = cur_piece_s0.err_resp;

@@ -53,7 +53,7 @@ module hb_read_path
   logic [NUM_RD_SLOTS-1:0] slot_all_head_s0;
   rdp_piece_vec_t slot_all_piece_q;
   logic [NUM_RD_SLOTS-1:0][BEAT_CNT_W-1:0] slot_all_rcvd_q;  // ACE beats written
-  axi_resp_e [NUM_RD_SLOTS-1:0][WORDS_PER_LINE-1:0] slot_all_resp_q;
+  axi_resp_e [NUM_RD_SLOTS-1:0][LINE_BYTES-1:0] slot_all_resp_q;  // per beat, at its line offset
   logic [NUM_RD_SLOTS-1:0] slot_ace_busy_q;  // read open at the interconnect
   logic [NUM_RD_SLOTS-1:0][LINE_OFS_W-1:0] slot_ofs_q;  // offset of the next ACE beat
   logic [NUM_RD_SLOTS-1:0][NUM_RD_SLOTS-1:0] slot_dep_q;  // older slots of the same port and ID
@@ -193,7 +193,8 @@ module hb_read_path
 
   // R BEATS INTO THE SLOTS
   // An ACE beat has the size and address of its device beat, so it writes
-  // only its own byte lanes of the slot word.
+  // only its own byte lanes of the slot word. Its response is kept at its
+  // line offset, because narrow beats of one word can answer differently.
   logic                        beat_ok_s0;
   logic       [ RD_SLOT_W-1:0] beat_slot_s0;
   logic       [LINE_OFS_W-1:0] beat_ofs_s0;
@@ -325,8 +326,8 @@ module hb_read_path
         slot_ace_busy_q[s]  <= 1'b0;
         slot_ofs_q[s]       <= '0;
         slot_dep_q[s]       <= '0;
-        for (int unsigned w = 0; w < WORDS_PER_LINE; w++) begin
-          slot_all_resp_q[s][w] <= RESP_OKAY;
+        for (int unsigned b = 0; b < LINE_BYTES; b++) begin
+          slot_all_resp_q[s][b] <= RESP_OKAY;
         end
       end else begin
         if (alloc_here_s0 || done_s0[s]) begin
@@ -345,7 +346,7 @@ module hb_read_path
           slot_ofs_q[s]      <= alloc_piece_s0.first_ofs;
         end else if (beat_here_s0) begin
           slot_all_rcvd_q[s] <= beat_index_s0 + 1'b1;
-          slot_all_resp_q[s][beat_word_s0] <= ace_rdp_r_q.resp;
+          slot_all_resp_q[s][beat_ofs_s0] <= ace_rdp_r_q.resp;
           slot_ofs_q[s] <= next_ofs(beat_ofs_s0, beat_piece_s0.size, beat_piece_s0.wrap_mask);
           if (ace_rdp_r_q.last) slot_ace_busy_q[s] <= 1'b0;
         end
