@@ -286,7 +286,7 @@ module hb_ace_write
   assign ace_wvalid = wbuf_valid_s0;
   assign ace_wdata  = wbuf_head_s0.data;
   assign ace_wstrb  = wbuf_head_s0.strb;
-  assign ace_wlast  = wbuf_valid_s0 && wbuf_head_s0.last;  // known while the buffer is empty
+  assign ace_wlast  = wbuf_valid_s0 && wbuf_head_s0.last;  // low, not X, while the buffer is empty
   assign w_fire_s0  = ace_wvalid && ace_wready;
 
   // B ACCEPT

@@ -108,10 +108,8 @@ package hb_pkg;
 
   localparam logic [1:0] DOMAIN_NON_SHAREABLE = 2'b00;
   localparam logic [1:0] DOMAIN_INNER_SHAREABLE = 2'b01;
-  localparam logic [1:0] DOMAIN_SYSTEM = 2'b11;
 
   localparam int unsigned RRESP_PASS_DIRTY = 2;
-  localparam int unsigned RRESP_IS_SHARED = 3;
   localparam int unsigned CRRESP_DATA_TRANSFER = 0;
   localparam int unsigned CRRESP_ERROR = 1;
   localparam int unsigned CRRESP_PASS_DIRTY = 2;
@@ -246,7 +244,7 @@ package hb_pkg;
     logic                  last;  // last beat by the slot's ARLEN count
   } rd_beat_t;
 
-  // A line address that a read waits on or has outstanding
+  // A line address that a read waits on
   typedef struct packed {
     logic                   valid;
     logic [LINE_ADDR_W-1:0] line_addr;

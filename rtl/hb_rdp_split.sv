@@ -41,8 +41,8 @@ module hb_rdp_split
   assign remain_s0 = more_q ? remain_q : REMAIN_W'(ing_rdp_req_q.len) + 1'b1;
 
   // WRAP CONTAINER
-  // Device bursts are at most 16 beats of 8 bytes, so a wrap container is at
-  // most two lines.
+  // A device WRAP burst is at most 16 beats of 8 bytes, so its container is
+  // at most two lines.
   assign wrap_s0 = (ing_rdp_req_q.burst == BURST_WRAP);
   assign wrap_bytes_s0 = (SPAN_W'(ing_rdp_req_q.len) + 1'b1) << ing_rdp_req_q.size;
   assign wrap_small_s0 = wrap_s0 && (wrap_bytes_s0 <= SPAN_W'(LINE_BYTES));

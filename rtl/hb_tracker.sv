@@ -8,8 +8,8 @@ module hb_tracker
 
     // ALLOCATION
     input  logic                       lb_trk_alloc_valid_s0,
-    /* verilator lint_off UNUSEDSIGNAL */
     // The window is not used here.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  trk_alloc_t                 lb_trk_alloc_s0,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                       trk_lb_free_valid_q,
@@ -17,8 +17,8 @@ module hb_tracker
 
     // DEVICE DATA
     input logic      [NUM_PORTS-1:0] ing_trk_word_fire_s0,
-    /* verilator lint_off UNUSEDSIGNAL */
     // Only the entry index and the end and error flags of a word matter here.
+    /* verilator lint_off UNUSEDSIGNAL */
     input dev_word_t [NUM_PORTS-1:0] ing_trk_word_q,
     /* verilator lint_on UNUSEDSIGNAL */
 
