@@ -20,14 +20,14 @@ module hb_fifo #(
   logic [DEPTH-1:0][WIDTH-1:0] mem_q;
   logic [PTR_W-1:0] rd_ptr_q;
   logic [PTR_W-1:0] wr_ptr_q;
-  logic push;
-  logic pop;
+  logic push_s0;
+  logic pop_s0;
 
   assign in_ready  = (count_q != CNT_W'(DEPTH));
   assign out_valid = (count_q != '0);
   assign out_data  = mem_q[rd_ptr_q];
-  assign push      = in_valid & in_ready;
-  assign pop       = out_valid & out_ready;
+  assign push_s0   = in_valid & in_ready;
+  assign pop_s0    = out_valid & out_ready;
 
   function automatic logic [PTR_W-1:0] ptr_next(input logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -44,16 +44,16 @@ module hb_fifo #(
       wr_ptr_q <= '0;
       count_q  <= '0;
     end else begin
-      if (push) wr_ptr_q <= ptr_next(wr_ptr_q);
-      if (pop) rd_ptr_q <= ptr_next(rd_ptr_q);
-      if (push != pop) count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
+      if (push_s0) wr_ptr_q <= ptr_next(wr_ptr_q);
+      if (pop_s0) rd_ptr_q <= ptr_next(rd_ptr_q);
+      if (push_s0 != pop_s0) count_q <= push_s0 ? count_q + 1'b1 : count_q - 1'b1;
     end
   end
 
   // STORAGE
   // Payload flops carry no reset because valid is tracked by the count.
   always_ff @(posedge clk) begin
-    if (push) mem_q[wr_ptr_q] <= in_data;
+    if (push_s0) mem_q[wr_ptr_q] <= in_data;
   end
 
 endmodule

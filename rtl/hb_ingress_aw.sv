@@ -60,8 +60,8 @@ module hb_ingress_aw
   logic signed [      OWED_CNT_W:0] owed_with_next_s0;
   logic        [       BEATS_W-1:0] accept_beats_s0;
   logic        [       BEATS_W-1:0] next_beats_s0;
-  logic        [       OUTST_W-1:0] outst_q           [AXI_NUM_IDS];
-  logic                             outst_clear_s0;
+  logic        [ OUTSTANDING_W-1:0] outstanding_q        [AXI_NUM_IDS];
+  logic                             outstanding_clear_s0;
   logic        [BURST_PIECES_W-1:0] nc_count_q;
   logic                             nc_room_s0;
   logic                             nc_take_s0;
@@ -96,9 +96,9 @@ module hb_ingress_aw
   // An error burst has no tracker entry, so it leaves only once every older normal burst
   // of its ID has its B, to keep B in per-ID order.
   assign dec_err_s0 = (dec_s0.resp != RESP_OKAY);
-  assign outst_clear_s0 = (outst_q[dec_req_q.id] == '0);
+  assign outstanding_clear_s0 = (outstanding_q[dec_req_q.id] == '0);
   assign dec_leave_s0 = aw_port_dec_full_q && wc_aw_room_s0 &&
-      (dec_err_s0 ? outst_clear_s0 : (pg_aw_room_s0 && nc_room_s0));
+      (dec_err_s0 ? outstanding_clear_s0 : (pg_aw_room_s0 && nc_room_s0));
   assign aw_wc_push_s0 = dec_leave_s0;
   assign aw_pg_push_s0 = dec_leave_s0 && !dec_err_s0;
 
@@ -177,14 +177,14 @@ module hb_ingress_aw
   // PER-ID OUTSTANDING NORMAL BURSTS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned i = 0; i < AXI_NUM_IDS; i++) outst_q[i] <= '0;
+      for (int unsigned i = 0; i < AXI_NUM_IDS; i++) outstanding_q[i] <= '0;
     end else begin
       for (int unsigned i = 0; i < AXI_NUM_IDS; i++) begin
         if (aw_pg_push_s0 && (dec_req_q.id == AXI_ID_W'(i))) begin
           if (!(trk_aw_b_valid_s0 && (trk_aw_b_id_s0 == AXI_ID_W'(i))))
-            outst_q[i] <= outst_q[i] + 1'b1;
+            outstanding_q[i] <= outstanding_q[i] + 1'b1;
         end else if (trk_aw_b_valid_s0 && (trk_aw_b_id_s0 == AXI_ID_W'(i))) begin
-          outst_q[i] <= outst_q[i] - 1'b1;
+          outstanding_q[i] <= outstanding_q[i] - 1'b1;
         end
       end
     end

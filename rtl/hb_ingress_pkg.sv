@@ -12,7 +12,7 @@ package hb_ingress_pkg;
   localparam int unsigned BURST_PIECES_W = 7;  // 1 to 33 line pieces of a burst
   localparam int unsigned PEND_W = 8;
   localparam int unsigned OWED_CNT_W = 10;  // signed, W beats ahead of their AW count below zero
-  localparam int unsigned OUTST_W = 6;
+  localparam int unsigned OUTSTANDING_W = 6;
   localparam int unsigned BQ_CNT_W = $clog2(BQ_DEPTH + 1);
   localparam int unsigned WBUF_CNT_W = $clog2(WBUF_DEPTH + 1);
 

@@ -84,17 +84,17 @@ module hb_ingress_wpath
   logic      [ACE_DATA_W-1:0] word_data_s0;
 
   // STAGING
-  logic                       stg_valid_q;
-  logic                       stg_closed_q;
-  dev_word_t                  stg_word_q;
-  dev_word_t                  stg_word_d;
+  logic                       staging_valid_q;
+  logic                       staging_closed_q;
+  dev_word_t                  staging_word_q;
+  dev_word_t                  staging_word_d;
   logic                       out_free_s0;
-  logic                       stg_flush_closed_s0;
-  logic                       stg_open_s0;
-  logic                       stg_same_s0;
-  logic                       stg_diff_s0;
-  logic                       stg_ok_s0;
-  logic                       stg_move_out_s0;
+  logic                       staging_flush_closed_s0;
+  logic                       staging_open_s0;
+  logic                       staging_same_s0;
+  logic                       staging_diff_s0;
+  logic                       staging_ok_s0;
+  logic                       staging_move_out_s0;
 
   // CONSUME
   logic                       consume_data_s0;
@@ -160,18 +160,18 @@ module hb_ingress_wpath
 
   // STAGING DECISION
   assign out_free_s0 = !ing_lb_word_valid_q || lb_ing_word_ready_s0;
-  assign stg_flush_closed_s0 = stg_valid_q && stg_closed_q && out_free_s0;
-  assign stg_open_s0 = stg_valid_q && !stg_closed_q;
-  assign stg_same_s0 = stg_open_s0 && (stg_word_q.word == beat_word_s0);
-  assign stg_diff_s0 = stg_open_s0 && (stg_word_q.word != beat_word_s0);
-  assign stg_ok_s0 = !stg_valid_q || stg_flush_closed_s0 || stg_same_s0
-      || (stg_diff_s0 && out_free_s0);
-  assign stg_move_out_s0 = stg_flush_closed_s0 || (consume_data_s0 && stg_diff_s0);
+  assign staging_flush_closed_s0 = staging_valid_q && staging_closed_q && out_free_s0;
+  assign staging_open_s0 = staging_valid_q && !staging_closed_q;
+  assign staging_same_s0 = staging_open_s0 && (staging_word_q.word == beat_word_s0);
+  assign staging_diff_s0 = staging_open_s0 && (staging_word_q.word != beat_word_s0);
+  assign staging_ok_s0 = !staging_valid_q || staging_flush_closed_s0 || staging_same_s0
+      || (staging_diff_s0 && out_free_s0);
+  assign staging_move_out_s0 = staging_flush_closed_s0 || (consume_data_s0 && staging_diff_s0);
 
   // CONSUME
   assign wc_illegal_s0 = !(wc_state_q inside {WC_IDLE, WC_DATA, WC_DISCARD});
   assign consume_data_s0 = (wc_state_q == WC_DATA) && wbuf_head_valid_s0 && pq_wc_valid_s0
-      && stg_ok_s0;
+      && staging_ok_s0;
   assign consume_discard_s0 = (wc_state_q == WC_DISCARD) && wbuf_head_valid_s0 &&
       (!beat_last_s0 || bq_wc_room_s0);
   assign consume_s0 = consume_data_s0 || consume_discard_s0;
@@ -207,39 +207,39 @@ module hb_ingress_wpath
 
   // NEW OR MERGED WORD
   always_comb begin
-    stg_word_d = stg_same_s0 ? stg_word_q : '0;
-    stg_word_d.trk = pq_wc_place_s0.trk;
-    stg_word_d.line = pq_wc_place_s0.line;
-    stg_word_d.word = beat_word_s0;
+    staging_word_d = staging_same_s0 ? staging_word_q : '0;
+    staging_word_d.trk = pq_wc_place_s0.trk;
+    staging_word_d.line = pq_wc_place_s0.line;
+    staging_word_d.word = beat_word_s0;
     for (int unsigned b = 0; b < ACE_STRB_W; b++) begin
-      if (word_strb_s0[b]) stg_word_d.data[b*8+:8] = word_data_s0[b*8+:8];
+      if (word_strb_s0[b]) staging_word_d.data[b*8+:8] = word_data_s0[b*8+:8];
     end
-    stg_word_d.strb = stg_word_d.strb | word_strb_s0;
-    stg_word_d.piece_end = beat_piece_end_s0;
-    stg_word_d.burst_err = beat_last_s0 && (wc_wlast_err_q || beat_wlast_bad_s0);
+    staging_word_d.strb = staging_word_d.strb | word_strb_s0;
+    staging_word_d.piece_end = beat_piece_end_s0;
+    staging_word_d.burst_err = beat_last_s0 && (wc_wlast_err_q || beat_wlast_bad_s0);
   end
 
   // STAGING AND OUTPUT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stg_valid_q         <= 1'b0;
-      stg_closed_q        <= 1'b0;
-      stg_word_q          <= '0;
+      staging_valid_q     <= 1'b0;
+      staging_closed_q    <= 1'b0;
+      staging_word_q      <= '0;
       ing_lb_word_valid_q <= 1'b0;
       ing_lb_word_q       <= '0;
     end else begin
       if (consume_data_s0) begin
-        stg_valid_q  <= 1'b1;
-        stg_closed_q <= beat_piece_end_s0;
-        stg_word_q   <= stg_word_d;
-      end else if (stg_flush_closed_s0) begin
-        stg_valid_q  <= 1'b0;
-        stg_closed_q <= 1'b0;
+        staging_valid_q  <= 1'b1;
+        staging_closed_q <= beat_piece_end_s0;
+        staging_word_q   <= staging_word_d;
+      end else if (staging_flush_closed_s0) begin
+        staging_valid_q  <= 1'b0;
+        staging_closed_q <= 1'b0;
       end
 
-      if (stg_move_out_s0) begin
+      if (staging_move_out_s0) begin
         ing_lb_word_valid_q <= 1'b1;
-        ing_lb_word_q       <= stg_word_q;
+        ing_lb_word_q       <= staging_word_q;
       end else if (lb_ing_word_ready_s0) begin
         ing_lb_word_valid_q <= 1'b0;
       end
@@ -275,6 +275,6 @@ module hb_ingress_wpath
     end
   end
 
-  assign wc_port_busy_s0 = (wc_state_q != WC_IDLE) || stg_valid_q || ing_lb_word_valid_q;
+  assign wc_port_busy_s0 = (wc_state_q != WC_IDLE) || staging_valid_q || ing_lb_word_valid_q;
 
 endmodule

@@ -12,7 +12,7 @@ module hb_rdp_out
     input logic           [NUM_RD_SLOTS-1:0]                     slot_all_valid_q,
     input logic           [NUM_RD_SLOTS-1:0]                     slot_all_head_s0,
     input rdp_piece_vec_t                                        slot_all_piece_q,
-    input logic           [NUM_RD_SLOTS-1:0][    BEAT_CNT_W-1:0] slot_all_rcvd_q,
+    input logic           [NUM_RD_SLOTS-1:0][    BEAT_CNT_W-1:0] slot_all_received_q,
     input axi_resp_e      [NUM_RD_SLOTS-1:0][WORDS_PER_LINE-1:0] slot_all_resp_q,
 
     // BEAT BEING WRITTEN
@@ -69,7 +69,7 @@ module hb_rdp_out
     for (int unsigned s = 0; s < NUM_RD_SLOTS; s++) begin
       candidate_s0[s] = slot_all_valid_q[s] && slot_all_head_s0[s]
           && (slot_all_piece_q[s].port == PORT_IDX_W'(PORT))
-          && (slot_all_piece_q[s].err || (slot_all_rcvd_q[s] != '0)
+          && (slot_all_piece_q[s].err || (slot_all_received_q[s] != '0)
               || (beat_out_valid_s0 && (beat_out_slot_s0 == RD_SLOT_W'(s))));
       candidate_high_s0[s] = candidate_s0[s] && (RD_SLOT_W'(s) >= priority_slot_q);
     end
@@ -103,7 +103,7 @@ module hb_rdp_out
   logic       [LINE_OFS_W-1:0] cur_ofs_s0;
   logic       [BEAT_CNT_W-1:0] cur_index_s0;
   logic       [WORD_IDX_W-1:0] cur_word_s0;
-  logic       [BEAT_CNT_W-1:0] cur_rcvd_s0;
+  logic       [BEAT_CNT_W-1:0] cur_received_s0;
   logic                        from_buf_s0;
   logic                        from_ram_s0;
   logic                        from_beat_s0;
@@ -125,7 +125,7 @@ module hb_rdp_out
   assign cur_ofs_s0 = idle_s0 ? cur_piece_s0.first_ofs : ofs_q;
   assign cur_index_s0 = idle_s0 ? '0 : index_q;
   assign cur_word_s0 = cur_ofs_s0[LINE_OFS_W-1:ACE_WORD_SIZE];
-  assign cur_rcvd_s0 = slot_all_rcvd_q[cur_slot_s0];
+  assign cur_received_s0 = slot_all_received_q[cur_slot_s0];
 
   // A buffered or fetched word holds the beats written before its read, and
   // both always belong to the streaming slot.
@@ -176,9 +176,9 @@ module hb_rdp_out
     if (active_s0 && !cur_piece_s0.err) begin
       if (send_s0) begin
         fetch_word_s0 = step_word_s0;
-        fetch_want_s0 = !piece_end_s0 && !next_covered_s0 && (cur_rcvd_s0 > step_index_s0);
+        fetch_want_s0 = !piece_end_s0 && !next_covered_s0 && (cur_received_s0 > step_index_s0);
       end else begin
-        fetch_want_s0 = !have_data_s0 && (cur_rcvd_s0 > cur_index_s0);
+        fetch_want_s0 = !have_data_s0 && (cur_received_s0 > cur_index_s0);
       end
     end
   end
@@ -231,7 +231,7 @@ module hb_rdp_out
       end
       if (ram_out_rd_grant_s0) begin
         fetch_word_q  <= fetch_word_s0;
-        fetch_count_q <= cur_rcvd_s0;
+        fetch_count_q <= cur_received_s0;
       end
     end
   end

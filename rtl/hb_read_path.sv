@@ -52,7 +52,7 @@ module hb_read_path
   logic [NUM_RD_SLOTS-1:0] slot_all_valid_q;
   logic [NUM_RD_SLOTS-1:0] slot_all_head_s0;
   rdp_piece_vec_t slot_all_piece_q;
-  logic [NUM_RD_SLOTS-1:0][BEAT_CNT_W-1:0] slot_all_rcvd_q;  // ACE beats written
+  logic [NUM_RD_SLOTS-1:0][BEAT_CNT_W-1:0] slot_all_received_q;  // ACE beats written
   axi_resp_e [NUM_RD_SLOTS-1:0][WORDS_PER_LINE-1:0] slot_all_resp_q;
   logic [NUM_RD_SLOTS-1:0] slot_ace_busy_q;  // read open at the interconnect
   logic [NUM_RD_SLOTS-1:0][LINE_OFS_W-1:0] slot_ofs_q;  // offset of the next ACE beat
@@ -208,7 +208,7 @@ module hb_read_path
   assign beat_piece_s0 = slot_all_piece_q[beat_slot_s0];
   assign beat_ofs_s0   = slot_ofs_q[beat_slot_s0];
   assign beat_word_s0  = beat_ofs_s0[LINE_OFS_W-1:ACE_WORD_SIZE];
-  assign beat_index_s0 = slot_all_rcvd_q[beat_slot_s0];
+  assign beat_index_s0 = slot_all_received_q[beat_slot_s0];
   assign beat_lanes_s0 = beat_lanes(beat_ofs_s0[ACE_WORD_SIZE-1:0], beat_piece_s0.size);
   assign beat_ok_s0    = ace_rdp_r_valid_q && slot_ace_busy_q[beat_slot_s0];
 
@@ -230,7 +230,7 @@ module hb_read_path
         .slot_all_valid_q    (slot_all_valid_q),
         .slot_all_head_s0    (slot_all_head_s0),
         .slot_all_piece_q    (slot_all_piece_q),
-        .slot_all_rcvd_q     (slot_all_rcvd_q),
+        .slot_all_received_q (slot_all_received_q),
         .slot_all_resp_q     (slot_all_resp_q),
         .beat_out_valid_s0   (beat_ok_s0),
         .beat_out_slot_s0    (beat_slot_s0),
@@ -319,12 +319,12 @@ module hb_read_path
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        slot_all_valid_q[s] <= 1'b0;
-        slot_all_piece_q[s] <= '0;
-        slot_all_rcvd_q[s]  <= '0;
-        slot_ace_busy_q[s]  <= 1'b0;
-        slot_ofs_q[s]       <= '0;
-        slot_dep_q[s]       <= '0;
+        slot_all_valid_q[s]    <= 1'b0;
+        slot_all_piece_q[s]    <= '0;
+        slot_all_received_q[s] <= '0;
+        slot_ace_busy_q[s]     <= 1'b0;
+        slot_ofs_q[s]          <= '0;
+        slot_dep_q[s]          <= '0;
         for (int unsigned w = 0; w < WORDS_PER_LINE; w++) begin
           slot_all_resp_q[s][w] <= RESP_OKAY;
         end
@@ -340,11 +340,11 @@ module hb_read_path
         end
 
         if (alloc_here_s0) begin
-          slot_all_rcvd_q[s] <= '0;
-          slot_ace_busy_q[s] <= !alloc_piece_s0.err;
-          slot_ofs_q[s]      <= alloc_piece_s0.first_ofs;
+          slot_all_received_q[s] <= '0;
+          slot_ace_busy_q[s]     <= !alloc_piece_s0.err;
+          slot_ofs_q[s]          <= alloc_piece_s0.first_ofs;
         end else if (beat_here_s0) begin
-          slot_all_rcvd_q[s] <= beat_index_s0 + 1'b1;
+          slot_all_received_q[s] <= beat_index_s0 + 1'b1;
           slot_all_resp_q[s][beat_word_s0] <= ace_rdp_r_q.resp;
           slot_ofs_q[s] <= next_ofs(beat_ofs_s0, beat_piece_s0.size, beat_piece_s0.wrap_mask);
           if (ace_rdp_r_q.last) slot_ace_busy_q[s] <= 1'b0;
