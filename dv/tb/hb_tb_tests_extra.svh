@@ -596,6 +596,58 @@ class hb_tb_illegal_state_fatal_test extends hb_tb_reconfig_test;
   endtask
 endclass
 
+// RREADY LOW ON ONE PORT, READ ON THE OTHER
+// Port 0 holds RREADY low with one single-line read per reorder slot in
+// flight. A read on port 1 must still complete, because a device that holds
+// RREADY low only stops its own port.
+class hb_tb_read_rready_low_other_port_test extends hb_tb_read_test;
+  localparam int ReorderSlots = 16;
+  localparam int OtherPortLimit = 2_000;  // far above the model read latency
+
+  function new(hb_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    hb_tb_read other;
+    int waited;
+    env.watchdog_limit = 100_000;
+    env.setup();
+    env.dev[0].r_hold = 1;
+    for (int count = 0; count < ReorderSlots; count++)
+      env.send_read(0, env.make_read(0, 4'(count), 32'h1000_8000 + 32'(64 * count), 7, 3, BURST_INCR
+                    ));
+    waited = 0;
+    while (!(env.dev[0].read_idle() && env.dev[0].vif.rvalid === 1'b1)) begin
+      env.cycles(1);
+      waited++;
+      if (waited > 3000) tb_fail("read path not present: no RVALID on port 0 with RREADY low");
+    end
+    env.cycles(200);
+
+    other = env.make_read(1, 4'h1, 32'h2000_9000, 7, 3, BURST_INCR);
+    env.send_read(1, other);
+    waited = 0;
+    while (!other.done) begin
+      env.cycles(1);
+      waited++;
+      if (waited > OtherPortLimit)
+        tb_fail($sformatf(
+                "port 1 read not done %0d cycles after its AR while port 0 holds RREADY low: %s",
+                OtherPortLimit,
+                other.describe()
+                ));
+    end
+    expect_resp(other, RESP_OKAY);
+    if (env.dev[0].vif.rready !== 1'b0) tb_fail("port 0 RREADY not held low");
+    if (env.rsb.open_count[0] == 0)
+      tb_fail("port 0 reads completed with RREADY low, so the case was not met");
+
+    env.dev[0].r_hold = 0;
+    finish_reads();
+  endtask
+endclass
+
 // Unknown-ID R and B responses in one cycle are two events of the ACE engine.
 // Both must be counted, and the engine keeps one record, which sets OVERFLOW.
 class hb_tb_err_count_same_cycle_test extends hb_tb_test;
@@ -678,6 +730,7 @@ function automatic hb_tb_test create_extra_test(string name, hb_tb_env env);
   hb_tb_write_resp_error_logged_test write_resp_error_logged;
   hb_tb_illegal_state_fatal_test illegal_state_fatal;
   hb_tb_err_count_same_cycle_test err_count_same_cycle;
+  hb_tb_read_rready_low_other_port_test read_rready_low_other_port;
   case (name)
     "apply_with_snoop": begin
       apply_with_snoop = new(env);
@@ -706,6 +759,10 @@ function automatic hb_tb_test create_extra_test(string name, hb_tb_env env);
     "err_count_same_cycle": begin
       err_count_same_cycle = new(env);
       return err_count_same_cycle;
+    end
+    "read_rready_low_other_port": begin
+      read_rready_low_other_port = new(env);
+      return read_rready_low_other_port;
     end
     default: return null;
   endcase
