@@ -47,6 +47,8 @@ module hb_read_path
 
   localparam int unsigned RAM_WORDS = NUM_RD_SLOTS * WORDS_PER_LINE;
   localparam int unsigned SLOT_ADDR_W = RD_SLOT_W + WORD_IDX_W;
+  localparam int unsigned PORT_SLOT_LIMIT = NUM_RD_SLOTS - NUM_RD_SLOTS / 4;
+  localparam int unsigned PORT_SLOT_W = $clog2(NUM_RD_SLOTS + 1);
 
   // SLOT TABLE
   logic [NUM_RD_SLOTS-1:0] slot_all_valid_q;
@@ -122,9 +124,19 @@ module hb_read_path
 
   assign ar_free_s0 = !rdp_ace_ar_valid_q || ace_rdp_ar_ready_s0;
 
+  // SLOTS PER PORT
+  // A port holds at most PORT_SLOT_LIMIT slots, so a device that keeps RREADY
+  // low cannot take every slot and stop the reads of the other port.
+  logic [NUM_PORTS-1:0][PORT_SLOT_W-1:0] port_slots_q;
+  logic [NUM_PORTS-1:0]                  port_room_s0;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_room
+    assign port_room_s0[p] = (port_slots_q[p] < PORT_SLOT_W'(PORT_SLOT_LIMIT));
+  end
+
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      ready_s0[p] = split_piece_valid_s0[p] && free_any_s0
+      ready_s0[p] = split_piece_valid_s0[p] && free_any_s0 && port_room_s0[p]
           && (split_piece_s0[p].err || (!hazard_s0[p] && ar_free_s0));
     end
   end
@@ -293,6 +305,21 @@ module hb_read_path
       .rd_addr(ram_rd_addr_s0),
       .rd_data(ram_rd_data_s1)
   );
+
+  // SLOT COUNT PER PORT
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_slots
+    logic port_alloc_s0;
+
+    assign port_alloc_s0 = alloc_s0 && (grant_port_s0 == PORT_IDX_W'(p));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        port_slots_q[p] <= '0;
+      end else if (port_alloc_s0 != out_slot_done_s0[p]) begin
+        port_slots_q[p] <= port_alloc_s0 ? port_slots_q[p] + 1'b1 : port_slots_q[p] - 1'b1;
+      end
+    end
+  end
 
   // SLOT UPDATES
   logic [NUM_RD_SLOTS-1:0] done_s0;
