@@ -219,7 +219,9 @@ Read behaviour
   narrow and unaligned bursts. A coherent piece is read with ReadOnce and a
   non-coherent piece with ReadNoSnoop. Each piece needs one of 16 reorder
   slots shared by both ports, and the ACE read outstanding limit
-  (``LIMITS.READ``) applies.
+  (``LIMITS.READ``) applies. A port holds at most 12 slots (three quarters
+  of the slots at reduced sizes), so the other port always finds one. A slot
+  is freed when the last device beat of its piece is sent.
 * The ACE read of a piece carries the address of its first beat, its beat
   count as ARLEN and the device ARSIZE, so each ACE beat is one device beat.
   A WRAP burst that lies in one line is read as a WRAP burst, and every other

@@ -536,7 +536,9 @@ answer differently. The slot RAM (``hb_ram_2p``, 64 x 128) is written by every
 R beat at ``{slot, word}`` and ``ace_rready`` never depends on a device port.
 Per-ID order uses a 16 x 16 dependency matrix as in the tracker. At
 allocation a slot's row is set to the live slots of the same port and ID, and
-a slot whose row is empty is the head of its ID.
+a slot whose row is empty is the head of its ID. A count of held slots per
+port stops a port's pieces at 12, because a slot is freed only by its device
+beats and a port that holds RREADY low would otherwise take every slot.
 
 **Output.** An idle output engine starts a head slot of its port whose first
 beat is written or arriving in this cycle, in round-robin order over the

@@ -374,6 +374,23 @@ Reads
      - port 0 holds RREADY low with reads in flight while its own partial
        writes need fills. The writes complete
      - passes
+   * - ``read_rready_low_other_port``
+     - port 0 holds RREADY low with 16 single-line reads in flight, more than
+       its share of the reorder slots. A port 1 read completes
+     - passes
+   * - ``rresp_full_width``, ``rresp_narrow``, ``rresp_wrap``,
+       ``rresp_line_cross``, ``rresp_from_ram``, ``rresp_both_ports``,
+       ``rresp_held_line``, ``rresp_fixed``
+     - the interconnect answers SLVERR or DECERR on chosen beats of a read.
+       64-bit, narrow, unaligned and WRAP bursts, bursts over two or three
+       lines, beats sent from the slot RAM, both ports on one line, held
+       lines and FIXED bursts. Every device beat carries the RRESP of its
+       own ACE beat, and ``ERR_COUNT`` counts code 7 per failed beat
+     - passes
+   * - ``rresp_random``
+     - seeds 1 to 3, random narrow, unaligned, INCR and WRAP reads from both
+       ports over failing beats, mixed with writes and backpressure
+     - passes
    * - ``read_interleaved``
      - R out of order and interleaved across IDs, with ownership requests
        and reads on equal indices outstanding together

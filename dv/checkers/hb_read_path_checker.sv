@@ -1,7 +1,10 @@
 // Handshake, ordering and interlock checks for the read path.
 module hb_read_path_checker
   import hb_pkg::*;
-(
+  import hb_rdp_pkg::*;
+#(
+    parameter int unsigned RD_SLOT_COUNT_W = $clog2(NUM_RD_SLOTS + 1)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -46,10 +49,15 @@ module hb_read_path_checker
     input logic [NUM_RD_SLOTS-1:0]                slot_all_head_s0,
     input logic [NUM_RD_SLOTS-1:0]                slot_ace_busy_q,
     input logic [   NUM_PORTS-1:0]                out_slot_done_s0,
-    input logic [   NUM_PORTS-1:0][RD_SLOT_W-1:0] out_slot_done_idx_s0
+    input logic [   NUM_PORTS-1:0][RD_SLOT_W-1:0] out_slot_done_idx_s0,
+    // verilator lint_off UNUSEDSIGNAL
+    input rdp_piece_vec_t                         slot_all_piece_q,      // port only
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [   NUM_PORTS-1:0][RD_SLOT_COUNT_W-1:0] port_slots_q
 );
 
   localparam int unsigned ID_DEPTH = 32;
+  localparam int unsigned PORT_SLOT_MAX = NUM_RD_SLOTS * 3 / 4;
   localparam int unsigned ID_PTR_W = $clog2(ID_DEPTH);
 
   // LIVE AFTER RESET
@@ -216,6 +224,33 @@ module hb_read_path_checker
     )));
   end
 
+  // SLOTS PER PORT
+  // Each port holds at most three quarters of the slots, and its count is
+  // the number of valid slots of that port.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_slots
+    logic [RD_SLOT_COUNT_W-1:0] held_s0;
+
+    always_comb begin
+      held_s0 = '0;
+      for (int unsigned s = 0; s < NUM_RD_SLOTS; s++) begin
+        if (slot_all_valid_q[s] && (slot_all_piece_q[s].port == PORT_IDX_W'(p))) begin
+          held_s0 = held_s0 + 1'b1;
+        end
+      end
+    end
+
+    port_slots_count_a :
+    assert property (@(posedge clk) disable iff (!rst_n) port_slots_q[p] == held_s0);
+
+    port_slots_limit_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held_s0 <= RD_SLOT_COUNT_W'(PORT_SLOT_MAX));
+
+    port_slots_full_c :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        held_s0 == RD_SLOT_COUNT_W'(PORT_SLOT_MAX));
+  end
+
   // COVERAGE
   read_waits_c :
   cover property (@(posedge clk) disable iff (!rst_n) rdp_lb_line_close_s0 != '0);
@@ -258,5 +293,7 @@ bind hb_iocb hb_read_path_checker u_hb_read_path_checker (
     .slot_all_head_s0     (u_read_path.slot_all_head_s0),
     .slot_ace_busy_q      (u_read_path.slot_ace_busy_q),
     .out_slot_done_s0     (u_read_path.out_slot_done_s0),
-    .out_slot_done_idx_s0 (u_read_path.out_slot_done_idx_s0)
+    .out_slot_done_idx_s0 (u_read_path.out_slot_done_idx_s0),
+    .slot_all_piece_q     (u_read_path.slot_all_piece_q),
+    .port_slots_q         (u_read_path.port_slots_q)
 );

@@ -618,7 +618,9 @@ class hb_tb_read_rready_low_other_port_test extends hb_tb_read_test;
       env.send_read(0, env.make_read(0, 4'(count), 32'h1000_8000 + 32'(64 * count), 7, 3, BURST_INCR
                     ));
     waited = 0;
-    while (!(env.dev[0].read_idle() && env.dev[0].vif.rvalid === 1'b1)) begin
+    // Port 0 may stop taking ARs once its reads hold their share of the
+    // slots, so only its first R beat is awaited here.
+    while (env.dev[0].vif.rvalid !== 1'b1) begin
       env.cycles(1);
       waited++;
       if (waited > 3000) tb_fail("read path not present: no RVALID on port 0 with RREADY low");
