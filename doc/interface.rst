@@ -185,6 +185,12 @@ dropped.
 * ``bvalid`` holds until ``bready``. A port holds up to 4 B responses, and
   while they wait the port keeps accepting W beats but its bursts do not
   complete.
+* Unlike RREADY, a long BREADY low is felt by the other port. The waiting
+  writes keep their trackers and line buffers, so the other port's writes
+  can wait for a free one. A line whose writes wait for their B also holds
+  its RACK, and RACK leaves in order, so once ``LIMITS.READ`` reads wait
+  behind it no further read is issued on either port. Both resume when
+  BREADY rises.
 
 **Drop.** A write is dropped when its line's ReadUnique or MakeUnique gets an
 error response, or when its own WriteNoSnoop gets an error response. A
@@ -583,8 +589,9 @@ so CR responses and CD data follow AC order.
 
 "Owned" includes a line that holds uncommitted writes and a line whose
 eviction is requested but whose WriteBack or Evict has not yet been taken
-for issue. Such an eviction is cancelled, no AW is sent for it, and the line
-answers as owned. A WriteBack counts as issued from the cycle in which the
+for issue. An invalidating snoop cancels such an eviction, no AW is sent for
+it, and the line answers as owned. A ReadOnce snoop is answered as for an
+owned line and the eviction goes ahead. A WriteBack counts as issued from the cycle in which the
 bridge commits to raising ``ace_awvalid`` for it, which is one cycle before
 AWVALID rises. A snoop handshake in that same cycle meets an issued
 WriteBack. A snoop handshake in the cycle of the WriteBack's B handshake
@@ -896,8 +903,8 @@ resource. Where it says the order is free, a test must accept either order.
        commits once the snoop data have been read out and the CR handshake
        has taken place.
    * - Snoop against an evicting line, WriteBack or Evict not yet issued
-     - The eviction is cancelled and the snoop is answered as for an owned
-       line.
+     - The snoop is answered as for an owned line. An invalidating snoop
+       cancels the eviction, and after a ReadOnce snoop it goes ahead.
    * - Snoop against an evicting line, WriteBack issued
      - Answered at once with DataTransfer, IsShared and WasUnique from the
        line being written back. The WriteBack completes as usual.
