@@ -530,11 +530,15 @@ that waits there blocks the requests behind it in its queue for the length
 of one read, which only happens when a write follows a read to the same line.
 
 **Reorder slots.** A slot holds the piece record, the count of ACE beats
-written, the offset of the next one and the RRESP of each word. The slot RAM (``hb_ram_2p``, 64 x 128) is written by every
+written, the offset of the next one and the RRESP of each beat, kept at the
+beat's line offset (64 entries a slot) because narrow beats of one word can
+answer differently. The slot RAM (``hb_ram_2p``, 64 x 128) is written by every
 R beat at ``{slot, word}`` and ``ace_rready`` never depends on a device port.
 Per-ID order uses a 16 x 16 dependency matrix as in the tracker. At
 allocation a slot's row is set to the live slots of the same port and ID, and
-a slot whose row is empty is the head of its ID.
+a slot whose row is empty is the head of its ID. A count of held slots per
+port stops a port's pieces at 12, because a slot is freed only by its device
+beats and a port that holds RREADY low would otherwise take every slot.
 
 **Output.** An idle output engine starts a head slot of its port whose first
 beat is written or arriving in this cycle, in round-robin order over the

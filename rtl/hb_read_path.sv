@@ -47,13 +47,15 @@ module hb_read_path
 
   localparam int unsigned RAM_WORDS = NUM_RD_SLOTS * WORDS_PER_LINE;
   localparam int unsigned SLOT_ADDR_W = RD_SLOT_W + WORD_IDX_W;
+  localparam int unsigned PORT_SLOT_LIMIT = NUM_RD_SLOTS - NUM_RD_SLOTS / 4;
+  localparam int unsigned PORT_SLOT_W = $clog2(NUM_RD_SLOTS + 1);
 
   // SLOT TABLE
   logic [NUM_RD_SLOTS-1:0] slot_all_valid_q;
   logic [NUM_RD_SLOTS-1:0] slot_all_head_s0;
   rdp_piece_vec_t slot_all_piece_q;
-  logic [NUM_RD_SLOTS-1:0][BEAT_CNT_W-1:0] slot_all_rcvd_q;  // ACE beats written
-  axi_resp_e [NUM_RD_SLOTS-1:0][WORDS_PER_LINE-1:0] slot_all_resp_q;
+  logic [NUM_RD_SLOTS-1:0][BEAT_CNT_W-1:0] slot_all_received_q;  // ACE beats written
+  axi_resp_e [NUM_RD_SLOTS-1:0][LINE_BYTES-1:0] slot_all_resp_q;  // per beat, at its line offset
   logic [NUM_RD_SLOTS-1:0] slot_ace_busy_q;  // read open at the interconnect
   logic [NUM_RD_SLOTS-1:0][LINE_OFS_W-1:0] slot_ofs_q;  // offset of the next ACE beat
   logic [NUM_RD_SLOTS-1:0][NUM_RD_SLOTS-1:0] slot_dep_q;  // older slots of the same port and ID
@@ -122,9 +124,19 @@ module hb_read_path
 
   assign ar_free_s0 = !rdp_ace_ar_valid_q || ace_rdp_ar_ready_s0;
 
+  // SLOTS PER PORT
+  // A port holds at most PORT_SLOT_LIMIT slots, so a device that keeps RREADY
+  // low cannot take every slot and stop the reads of the other port.
+  logic [NUM_PORTS-1:0][PORT_SLOT_W-1:0] port_slots_q;
+  logic [NUM_PORTS-1:0]                  port_room_s0;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_room
+    assign port_room_s0[p] = (port_slots_q[p] < PORT_SLOT_W'(PORT_SLOT_LIMIT));
+  end
+
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      ready_s0[p] = split_piece_valid_s0[p] && free_any_s0
+      ready_s0[p] = split_piece_valid_s0[p] && free_any_s0 && port_room_s0[p]
           && (split_piece_s0[p].err || (!hazard_s0[p] && ar_free_s0));
     end
   end
@@ -193,7 +205,8 @@ module hb_read_path
 
   // R BEATS INTO THE SLOTS
   // An ACE beat has the size and address of its device beat, so it writes
-  // only its own byte lanes of the slot word.
+  // only its own byte lanes of the slot word. Its response is kept at its
+  // line offset, because narrow beats of one word can answer differently.
   logic                        beat_ok_s0;
   logic       [ RD_SLOT_W-1:0] beat_slot_s0;
   logic       [LINE_OFS_W-1:0] beat_ofs_s0;
@@ -208,7 +221,7 @@ module hb_read_path
   assign beat_piece_s0 = slot_all_piece_q[beat_slot_s0];
   assign beat_ofs_s0   = slot_ofs_q[beat_slot_s0];
   assign beat_word_s0  = beat_ofs_s0[LINE_OFS_W-1:ACE_WORD_SIZE];
-  assign beat_index_s0 = slot_all_rcvd_q[beat_slot_s0];
+  assign beat_index_s0 = slot_all_received_q[beat_slot_s0];
   assign beat_lanes_s0 = beat_lanes(beat_ofs_s0[ACE_WORD_SIZE-1:0], beat_piece_s0.size);
   assign beat_ok_s0    = ace_rdp_r_valid_q && slot_ace_busy_q[beat_slot_s0];
 
@@ -230,7 +243,7 @@ module hb_read_path
         .slot_all_valid_q    (slot_all_valid_q),
         .slot_all_head_s0    (slot_all_head_s0),
         .slot_all_piece_q    (slot_all_piece_q),
-        .slot_all_rcvd_q     (slot_all_rcvd_q),
+        .slot_all_received_q (slot_all_received_q),
         .slot_all_resp_q     (slot_all_resp_q),
         .beat_out_valid_s0   (beat_ok_s0),
         .beat_out_slot_s0    (beat_slot_s0),
@@ -293,6 +306,21 @@ module hb_read_path
       .rd_data(ram_rd_data_s1)
   );
 
+  // SLOT COUNT PER PORT
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_slots
+    logic port_alloc_s0;
+
+    assign port_alloc_s0 = alloc_s0 && (grant_port_s0 == PORT_IDX_W'(p));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        port_slots_q[p] <= '0;
+      end else if (port_alloc_s0 != out_slot_done_s0[p]) begin
+        port_slots_q[p] <= port_alloc_s0 ? port_slots_q[p] + 1'b1 : port_slots_q[p] - 1'b1;
+      end
+    end
+  end
+
   // SLOT UPDATES
   logic [NUM_RD_SLOTS-1:0] done_s0;
   logic [NUM_RD_SLOTS-1:0] same_stream_s0;
@@ -319,14 +347,14 @@ module hb_read_path
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        slot_all_valid_q[s] <= 1'b0;
-        slot_all_piece_q[s] <= '0;
-        slot_all_rcvd_q[s]  <= '0;
-        slot_ace_busy_q[s]  <= 1'b0;
-        slot_ofs_q[s]       <= '0;
-        slot_dep_q[s]       <= '0;
-        for (int unsigned w = 0; w < WORDS_PER_LINE; w++) begin
-          slot_all_resp_q[s][w] <= RESP_OKAY;
+        slot_all_valid_q[s]    <= 1'b0;
+        slot_all_piece_q[s]    <= '0;
+        slot_all_received_q[s] <= '0;
+        slot_ace_busy_q[s]     <= 1'b0;
+        slot_ofs_q[s]          <= '0;
+        slot_dep_q[s]          <= '0;
+        for (int unsigned b = 0; b < LINE_BYTES; b++) begin
+          slot_all_resp_q[s][b] <= RESP_OKAY;
         end
       end else begin
         if (alloc_here_s0 || done_s0[s]) begin
@@ -340,12 +368,12 @@ module hb_read_path
         end
 
         if (alloc_here_s0) begin
-          slot_all_rcvd_q[s] <= '0;
-          slot_ace_busy_q[s] <= !alloc_piece_s0.err;
-          slot_ofs_q[s]      <= alloc_piece_s0.first_ofs;
+          slot_all_received_q[s] <= '0;
+          slot_ace_busy_q[s]     <= !alloc_piece_s0.err;
+          slot_ofs_q[s]          <= alloc_piece_s0.first_ofs;
         end else if (beat_here_s0) begin
-          slot_all_rcvd_q[s] <= beat_index_s0 + 1'b1;
-          slot_all_resp_q[s][beat_word_s0] <= ace_rdp_r_q.resp;
+          slot_all_received_q[s] <= beat_index_s0 + 1'b1;
+          slot_all_resp_q[s][beat_ofs_s0] <= ace_rdp_r_q.resp;
           slot_ofs_q[s] <= next_ofs(beat_ofs_s0, beat_piece_s0.size, beat_piece_s0.wrap_mask);
           if (ace_rdp_r_q.last) slot_ace_busy_q[s] <= 1'b0;
         end
