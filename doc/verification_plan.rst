@@ -944,7 +944,7 @@ Formal
 ------
 
 ``make formal`` runs ``scripts/formal.sh``, which proves eight groups of
-properties with SymbiYosys in nine runs. Each group has a harness in
+properties with SymbiYosys in ten runs. Each group has a harness in
 ``dv/formal/`` that instantiates the real units and constrains only their inputs, each
 assumption marked by a short label. Reduced sizes are set through the
 package size defines (``HB_NUM_LINES``, ``HB_NUM_TRK``, ``HB_NUM_WINDOWS``,
@@ -994,9 +994,11 @@ flag per property and asserts that it stays low.
      - no two held coherent lines share a line address, WriteBack and Evict
        only from a line whose ownership fill ended without error and that
        no invalidating snoop has taken since, no WriteBack or Evict of a
-       taken line before its next fill, CR bound with real line states
-     - bounded to depth 16 (abc bmc3) at 2 lines, 4 entries, 2 windows and
-       2 IDs per port
+       taken line before its next fill, CR bound with real line states,
+       and nine strengthening invariants (listed below)
+     - unbounded (k-induction of depth 3, smtbmc yices) at 2 lines, 4
+       entries, 2 windows and 2 IDs per port. A cover run (smtbmc yices,
+       depth 24) reaches a second fill after a snoop and its WriteBack
    * - ``hb_ingress_trk``
      - no B without an accepted AW, no AW left without a B once the port and
        its tracker entries are idle, B class in AW order per ID, pieces of a
@@ -1012,12 +1014,42 @@ ACE side is a responder that sends fill beats only for an issued ownership
 request (four beats in order for ReadUnique, one for MakeUnique) and write
 responses only for an issued write. A device word belongs to a placed
 piece and the words of a piece arrive in address order. The data RAM is cut out
-(``cutpoint``), because no property depends on data values. In this
-harness the first invalidating snoop is reached at step 10 and the first
-WriteBack at step 13, so depth 16 covers a first ownership, commit and
-WriteBack with a snoop anywhere in that sequence. Each step costs about
-twice the one before, and depth 17 took over three minutes. We have not
-shown that depth 16 reaches a second ownership fill after a snoop.
+(``cutpoint``), because no property depends on data values.
+
+The four ownership properties are not inductive alone, so the harness
+asserts nine invariants beside them. Each is proved in the same run and
+none is assumed:
+
+- ``line_state_legal``: every line state is a defined one.
+- ``line_class``: a line on the ownership path (DECIDE to EVICTING, LOST,
+  SNOOPED) has a coherent tag, and a line on the non-coherent path
+  (NC_WAIT, NC_WRITING, NC_DONE) has not.
+- ``own_open``: the interconnect model has an ownership request open for
+  a line exactly while the line is REQUESTED, with the line's address and
+  operation.
+- ``own_out``: the ownership request register names a REQUEST line, its
+  address and its operation.
+- ``wr_open``: the model has a write open for a line exactly while the
+  line has its write taken and is EVICTING or NC_WRITING. A taken write
+  is only seen in EVICTING, NC_WRITING, NC_DONE, FAILED or SNOOPED.
+- ``wr_out``: the write request register names a line with no write
+  taken, with its address, a WriteNoSnoop for NC_WRITING and a WriteBack
+  or Evict for EVICTING.
+- ``grant_match``: the shadow grant is set exactly on the lines held
+  Unique (OWNED, CLOSING, or EVICTING with no write taken), with the
+  granted address, and never together with the taken flag.
+- ``snoop_capture``: the snoop lookup runs exactly in the freeze cycle,
+  and every line captured as owned at the AC handshake is still held
+  Unique then, and every line captured with its WriteBack issued is still
+  EVICTING with its write taken.
+- ``cr_wait``: the lookup cycle is the first cycle of a CR wait, and CRVALID
+  is asserted in the second.
+
+With these, induction closes at depth 3. Depths 1 and 2 fail on states
+that the base case does not reach. The cover task of the same harness
+reaches ``refill_after_take`` (a fill without error of a line that
+an invalidating snoop took since its previous fill) at step 19 and
+``writeback_after_refill`` (a WriteBack from such a fill) at step 23.
 
 The ingress group includes the tracker, with the line buffer replaced by
 free placement into the free tracker entry. The window table and port
@@ -1030,10 +1062,9 @@ beat shares in any byte, which is sound because the ingress never branches
 on data. The expected B class (good, DECERR or SLVERR) comes from a decode
 written in the harness from the interface specification. The B of a
 chosen DECERR burst is first reached at step 10, and a chosen beat
-delivered by an idle port at step 15. These reach steps, and the ones
-for the line buffer group above, were found by running each harness by
-hand with a cover statement or an inverted property. Those runs are not
-part of ``make formal``.
+delivered by an idle port at step 15. These reach steps were found by
+running the harness by hand with a cover statement or an inverted
+property. Those runs are not part of ``make formal``.
 
 The snoop bound proof leaves every line state input free, so it covers
 every state the line buffer can present, including a commit one cycle
@@ -1060,7 +1091,15 @@ testbench:
    * - ``hb_tracker_formal_props``
      - the tracker properties (also in the tracker bench)
    * - ``hb_ownership_checker``
-     - ``unique_owner_a``, ``writeback_owned_a``, ``no_writeback_taken_a``
+     - ``unique_owner_a``, ``writeback_owned_a``, ``no_writeback_taken_a``,
+       and for the invariants ``coherent_class_a``, ``noncoherent_class_a``,
+       ``own_open_a``, ``own_open_request_a``, ``own_out_a``, ``wr_open_a``,
+       ``wr_taken_state_a``, ``wr_out_a``, ``grant_match_a``,
+       ``grant_addr_a``, ``snoop_capture_owned_a`` and
+       ``snoop_capture_wb_issued_a``, with the covers
+       ``refill_after_take_c`` and ``writeback_after_refill_c``
+   * - ``hb_line_buffer_checker``
+     - ``legal_state_a`` (for ``line_state_legal``)
    * - ``hb_response_bound_checker``
      - ``cr_bound_a``, ``cr_for_snoop_a``
    * - ``hb_apply_bound_checker``
@@ -1073,6 +1112,12 @@ testbench:
    * - ``hb_exactly_once_checker``
      - ``b_once_a``, ``b_order_a``, ``b_lost_a``, ``epoch_table_a``,
        ``beat_lost_a``, ``beat_once_a``
+
+The snoop capture checks in simulation compare the line states with a
+copy of the owned and WriteBack-issued vectors that the checker takes at
+the AC handshake itself, because the snoop responder's capture register
+lies outside the line buffer. ``cr_wait`` has no assertion of its own in
+simulation, where ``cr_bound_a`` checks the bound that it supports.
 
 In simulation the B order and table checks follow every burst rather than
 one chosen burst. The watched W beat needs a data value that no other beat

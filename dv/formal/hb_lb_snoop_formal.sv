@@ -1,6 +1,7 @@
 // Formal harness of line ownership across the line buffer, snoop responder and tracker.
 module hb_lb_snoop_formal
   import hb_pkg::*;
+  import hb_lb_pkg::*;
 (
     input logic                         clk,
     input logic                         rst_n,
@@ -119,6 +120,7 @@ module hb_lb_snoop_formal
   // OWNERSHIP SHADOW
   logic [NUM_LINES-1:0] granted_q;  // fill done without error, not since taken
   logic [NUM_LINES-1:0] taken_q;  // invalidated by a snoop, no fill since
+  logic [NUM_LINES-1:0] refilled_q;  // filled again after a snoop took it
   logic [NUM_LINES-1:0][LINE_ADDR_W-1:0] grant_addr_q;
   logic [NUM_LINES-1:0][LINE_ADDR_W-1:0] req_addr_q;
   logic waiting_q;
@@ -132,6 +134,7 @@ module hb_lb_snoop_formal
   logic fill_ok_last_s0;
   logic steal_s0;
   logic ac_fire_s0;
+  logic refill_s0;  // ownership fill of a line that a snoop took
 
   // VIOLATIONS
   logic alias_bad_s0;
@@ -142,6 +145,18 @@ module hb_lb_snoop_formal
   logic grant_bad_q;
   logic taken_bad_q;
   logic late_bad_q;
+
+  // STRENGTHENING INVARIANTS
+  logic [NUM_LINES-1:0] line_owns_s0;  // OWNED, CLOSING, or EVICTING with no write taken
+  logic state_bad_s0;
+  logic class_bad_s0;
+  logic own_open_bad_s0;
+  logic own_out_bad_s0;
+  logic wr_open_bad_s0;
+  logic wr_out_bad_s0;
+  logic grant_match_bad_s0;
+  logic capture_bad_s0;
+  logic wait_bad_s0;
 
   hb_line_buffer u_lb (
       .clk                     (clk),
@@ -274,6 +289,7 @@ module hb_lb_snoop_formal
   assign fill_ok_last_s0 = ace_lb_fill_valid_q && ace_lb_fill_q.last && !ace_lb_fill_q.err;
   assign steal_s0        = snp_lb_take_valid_s1 && snp_lb_take_s1.invalidate;
   assign ac_fire_s0      = ace_acvalid && ace_acready;
+  assign refill_s0       = fill_ok_last_s0 && taken_q[ace_lb_fill_q.line];
 
   // INPUT CONSTRAINTS
   always_ff @(posedge clk) begin
@@ -403,6 +419,7 @@ module hb_lb_snoop_formal
     if (!rst_n) begin
       granted_q    <= '0;
       taken_q      <= '0;
+      refilled_q   <= '0;
       grant_addr_q <= '0;
       req_addr_q   <= '0;
       waiting_q    <= 1'b0;
@@ -413,10 +430,12 @@ module hb_lb_snoop_formal
         if (fill_ok_last_s0 && (ace_lb_fill_q.line == LINE_IDX_W'(l))) begin
           granted_q[l]    <= 1'b1;
           taken_q[l]      <= 1'b0;
+          refilled_q[l]   <= taken_q[l];
           grant_addr_q[l] <= req_addr_q[l];
         end else if (steal_s0 && (snp_lb_take_s1.line == LINE_IDX_W'(l))) begin
-          granted_q[l] <= 1'b0;
-          taken_q[l]   <= 1'b1;
+          granted_q[l]  <= 1'b0;
+          taken_q[l]    <= 1'b1;
+          refilled_q[l] <= 1'b0;
         end else if (wr_fire_s0 && (lb_ace_wr_q.line == LINE_IDX_W'(l))) begin
           granted_q[l] <= 1'b0;
         end else if (own_fire_s0 && (lb_ace_own_q.line == LINE_IDX_W'(l))) begin
@@ -453,6 +472,103 @@ module hb_lb_snoop_formal
     late_bad_s0 = waiting_q && !ace_crvalid && (age_q >= AGE_W'(CR_BOUND));
   end
 
+  // STRENGTHENING INVARIANT CHECKS
+  // These relate the line states to the shadow and to the interconnect model
+  // above, so that the ownership properties hold by induction.
+  always_comb begin
+    state_bad_s0       = 1'b0;
+    class_bad_s0       = 1'b0;
+    own_open_bad_s0    = 1'b0;
+    wr_open_bad_s0     = 1'b0;
+    grant_match_bad_s0 = 1'b0;
+    capture_bad_s0     = u_lb.snoop_freeze_q != u_snp.lookup_valid_q;
+    for (int unsigned l = 0; l < NUM_LINES; l++) begin
+      line_state_e state;
+      logic wr_taken;
+      state = u_lb.line_all_state_q[l];
+      wr_taken = u_lb.line_all_wr_taken_q[l];
+      line_owns_s0[l] = (state == LINE_OWNED) || (state == LINE_CLOSING)
+          || ((state == LINE_EVICTING) && !wr_taken);
+
+      if (state > LINE_SNOOPED) state_bad_s0 = 1'b1;
+
+      // Every line on the ownership path is coherent and every line on the
+      // non-coherent path is not. A failed line can come from either.
+      if ((state inside {LINE_DECIDE, LINE_WAIT_DATA, LINE_REQUEST, LINE_REQUESTED, LINE_OWNED,
+              LINE_CLOSING, LINE_EVICTING, LINE_LOST, LINE_SNOOPED})
+          && !u_lb.line_all_tag_q[l].coherent) begin
+        class_bad_s0 = 1'b1;
+      end
+      if ((state inside {LINE_NC_WAIT, LINE_NC_WRITING, LINE_NC_DONE})
+          && u_lb.line_all_tag_q[l].coherent) begin
+        class_bad_s0 = 1'b1;
+      end
+
+      // ownership request open exactly while the line waits for its fill
+      if (own_active_q[l] != (state == LINE_REQUESTED)) own_open_bad_s0 = 1'b1;
+      if (own_active_q[l] && ((own_op_q[l] != u_lb.line_all_op_q[l])
+          || (req_addr_q[l] != u_lb.line_all_tag_q[l].line_addr)
+          || ((own_op_q[l] == OWN_MAKE_UNIQUE) && (own_beat_q[l] != '0)))) begin
+        own_open_bad_s0 = 1'b1;
+      end
+
+      // write open exactly while a taken write waits for its response
+      if (wr_active_q[l] != (wr_taken && ((state == LINE_EVICTING)
+          || (state == LINE_NC_WRITING)))) begin
+        wr_open_bad_s0 = 1'b1;
+      end
+      if (wr_taken && !(state inside {LINE_EVICTING, LINE_NC_WRITING, LINE_NC_DONE, LINE_FAILED,
+              LINE_SNOOPED})) begin
+        wr_open_bad_s0 = 1'b1;
+      end
+
+      // shadow grant exactly on the lines the buffer holds Unique
+      if (granted_q[l] != line_owns_s0[l]) grant_match_bad_s0 = 1'b1;
+      if (granted_q[l] && (grant_addr_q[l] != u_lb.line_all_tag_q[l].line_addr)) begin
+        grant_match_bad_s0 = 1'b1;
+      end
+      if (granted_q[l] && taken_q[l]) grant_match_bad_s0 = 1'b1;
+
+      // lines captured at the AC handshake, seen in the lookup cycle
+      if (u_snp.lookup_valid_q && u_snp.ac_owned_q[l] && !line_owns_s0[l]) capture_bad_s0 = 1'b1;
+      if (u_snp.lookup_valid_q && u_snp.ac_wb_issued_q[l]
+          && !((state == LINE_EVICTING) && wr_taken)) begin
+        capture_bad_s0 = 1'b1;
+      end
+    end
+  end
+
+  // request registers towards the interconnect
+  always_comb begin
+    line_state_e own_state;
+    line_state_e wr_state;
+    own_state = u_lb.line_all_state_q[lb_ace_own_q.line];
+    wr_state = u_lb.line_all_state_q[lb_ace_wr_q.line];
+    own_out_bad_s0 = lb_ace_own_valid_q && ((own_state != LINE_REQUEST)
+        || (lb_ace_own_q.line_addr != u_lb.line_all_tag_q[lb_ace_own_q.line].line_addr)
+        || (lb_ace_own_q.op != u_lb.line_all_op_q[lb_ace_own_q.line]));
+    wr_out_bad_s0 = 1'b0;
+    if (u_lb.wrq_out_valid_q) begin
+      if (u_lb.line_all_wr_taken_q[lb_ace_wr_q.line]
+          || (lb_ace_wr_q.line_addr != u_lb.line_all_tag_q[lb_ace_wr_q.line].line_addr)) begin
+        wr_out_bad_s0 = 1'b1;
+      end
+      if (wr_state == LINE_NC_WRITING) begin
+        if (lb_ace_wr_q.op != WR_WRITE_NO_SNOOP) wr_out_bad_s0 = 1'b1;
+      end else if ((wr_state != LINE_EVICTING) || !wr_line_op_s0) begin
+        wr_out_bad_s0 = 1'b1;
+      end
+    end
+  end
+
+  // CR wait follows the lookup by one cycle
+  always_comb begin
+    wait_bad_s0 = u_snp.lookup_valid_q && !(waiting_q && (age_q == AGE_W'(1)) && !ace_crvalid);
+    if (waiting_q && !u_snp.lookup_valid_q && !((age_q == AGE_W'(2)) && ace_crvalid)) begin
+      wait_bad_s0 = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alias_bad_q <= 1'b0;
@@ -479,5 +595,41 @@ module hb_lb_snoop_formal
 
   cr_bound_lines_ap :
   assert property (@(posedge clk) !late_bad_q);
+
+  // STRENGTHENING INVARIANTS
+  line_state_legal_ap :
+  assert property (@(posedge clk) !rst_n || !state_bad_s0);
+
+  line_class_ap :
+  assert property (@(posedge clk) !rst_n || !class_bad_s0);
+
+  own_open_ap :
+  assert property (@(posedge clk) !rst_n || !own_open_bad_s0);
+
+  own_out_ap :
+  assert property (@(posedge clk) !rst_n || !own_out_bad_s0);
+
+  wr_open_ap :
+  assert property (@(posedge clk) !rst_n || !wr_open_bad_s0);
+
+  wr_out_ap :
+  assert property (@(posedge clk) !rst_n || !wr_out_bad_s0);
+
+  grant_match_ap :
+  assert property (@(posedge clk) !rst_n || !grant_match_bad_s0);
+
+  snoop_capture_ap :
+  assert property (@(posedge clk) !rst_n || !capture_bad_s0);
+
+  cr_wait_ap :
+  assert property (@(posedge clk) !rst_n || !wait_bad_s0);
+
+  // REACHABILITY
+  refill_after_take_cp :
+  cover property (@(posedge clk) rst_n && refill_s0);
+
+  writeback_after_refill_cp :
+  cover property (@(posedge clk) rst_n && wr_fire_s0 && (lb_ace_wr_q.op == WR_WRITE_BACK)
+      && refilled_q[lb_ace_wr_q.line]);
 
 endmodule
