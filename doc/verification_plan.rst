@@ -944,7 +944,7 @@ Formal
 ------
 
 ``make formal`` runs ``scripts/formal.sh``, which proves eight groups of
-properties with SymbiYosys in ten runs. Each group has a harness in
+properties with SymbiYosys in eleven runs. Each group has a harness in
 ``dv/formal/`` that instantiates the real units and constrains only their inputs, each
 assumption marked by a short label. Reduced sizes are set through the
 package size defines (``HB_NUM_LINES``, ``HB_NUM_TRK``, ``HB_NUM_WINDOWS``,
@@ -1007,7 +1007,8 @@ flag per property and asserts that it stays low.
        and a full-width beat of a good burst has reached it once the port
        has been idle for two cycles
      - bounded to depth 16 (smtbmc bitwuzla) at 4 entries, 2 lines, 2
-       windows and 2 IDs per port
+       windows and 2 IDs per port. A cover run (smtbmc bitwuzla, depth 16)
+       reaches the B, piece and beat checks of the watched burst and beat
 
 The line buffer group includes the tracker and the snoop responder. The
 ACE side is a responder that sends fill beats only for an issued ownership
@@ -1060,11 +1061,29 @@ on port 0 is chosen freely and followed to its B and its pieces. One W beat
 on port 0 is chosen by its index and marked by a data value that no other
 beat shares in any byte, which is sound because the ingress never branches
 on data. The expected B class (good, DECERR or SLVERR) comes from a decode
-written in the harness from the interface specification. The B of a
-chosen DECERR burst is first reached at step 10, and a chosen beat
-delivered by an idle port at step 15. These reach steps were found by
-running the harness by hand with a cover statement or an inverted
-property. Those runs are not part of ``make formal``.
+written in the harness from the interface specification.
+
+The cover task of the ingress harness shows that the bounded checks are
+exercised within depth 16. It reaches the B of a watched DECERR burst and
+the first piece of a watched burst at step 9, and the B of a watched good
+burst and a watched beat delivered once by a port idle for two cycles at
+step 14. The violation flags are registered, so each check acts one step
+later. These covers have no assertion in simulation, because the watched
+burst and beat exist only in the harness.
+
+The cover runs and the bounded ingress run write their trace files
+through ``vcd_sim``, which replays the solver's witness in the Yosys
+simulator. Writing a VCD file
+straight from bitwuzla took over two minutes for one cover trace, which
+pushed the ingress cover run close to the run limit.
+
+We have not made the ingress group unbounded. Its properties count bursts
+and beats across the AW decode register, the burst, placement and B
+queues, the W buffer and the tracker, and B responses come from two
+sources (the tracker and the W path), so an inductive proof needs
+per-ID counts over every queue as further invariants. An abc pdr run of
+the harness as it stands, made by hand, proved none of the six
+properties in over 15 minutes.
 
 The snoop bound proof leaves every line state input free, so it covers
 every state the line buffer can present, including a commit one cycle

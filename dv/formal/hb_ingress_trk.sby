@@ -1,6 +1,12 @@
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
+bmc: mode bmc
+cover: mode cover
 depth 16
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla

@@ -156,6 +156,11 @@ module hb_ingress_trk_formal
   logic beat_twice_bad_q;
   logic beat_lost_bad_q;
 
+  // REACHABILITY
+  logic watch_b_check_s0;  // B of the watched burst, checked against its class
+  logic watch_piece_check_s0;  // first piece of the watched burst, checked against the table
+  logic beat_delivered_s0;  // watched beat delivered once by a port idle for two cycles
+
   hb_ingress u_ing (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -593,6 +598,15 @@ module hb_ingress_trk_formal
                      && (beat_out_q == '0);
   end
 
+  // CHECKED EVENTS
+  assign watch_b_check_s0 = watch_live_q && !watch_b_done_q && b_fire_s0[0]
+      && (dev_bid[0] == watch_id_q) && (watch_b_ahead_q == '0);
+  assign watch_piece_check_s0 = watch_live_q && !watch_pieces_done_q && piece_fire_s0[0]
+      && (watch_pieces_ahead_q == '0);
+  assign beat_delivered_s0 = beat_seen_q && beat_known_q && (beat_class_q == CLASS_GOOD)
+      && beat_full_q && beat_all_strb_q && idle_prev_q[0] && ing_reg_port_idle_s0[0]
+      && (beat_out_q == 2'd1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       extra_b_bad_q     <= 1'b0;
@@ -629,5 +643,18 @@ module hb_ingress_trk_formal
 
   beat_lost_ap :
   assert property (@(posedge clk) !beat_lost_bad_q);
+
+  // REACHABILITY
+  decerr_b_checked_cp :
+  cover property (@(posedge clk) rst_n && watch_b_check_s0 && (watch_class_q == CLASS_DECERR));
+
+  good_b_checked_cp :
+  cover property (@(posedge clk) rst_n && watch_b_check_s0 && (watch_class_q == CLASS_GOOD));
+
+  piece_checked_cp :
+  cover property (@(posedge clk) rst_n && watch_piece_check_s0);
+
+  beat_delivered_cp :
+  cover property (@(posedge clk) rst_n && beat_delivered_s0);
 
 endmodule

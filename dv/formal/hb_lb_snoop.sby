@@ -7,6 +7,7 @@ prove: mode prove
 prove: depth 3
 cover: mode cover
 cover: depth 24
+vcd_sim on
 
 [engines]
 smtbmc yices
