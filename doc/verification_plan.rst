@@ -944,7 +944,7 @@ Formal
 ------
 
 ``make formal`` runs ``scripts/formal.sh``, which proves eight groups of
-properties with SymbiYosys in eleven runs. Each group has a harness in
+properties with SymbiYosys in twelve runs. Each group has a harness in
 ``dv/formal/`` that instantiates the real units and constrains only their inputs, each
 assumption marked by a short label. Reduced sizes are set through the
 package size defines (``HB_NUM_LINES``, ``HB_NUM_TRK``, ``HB_NUM_WINDOWS``,
@@ -996,9 +996,10 @@ flag per property and asserts that it stays low.
        no invalidating snoop has taken since, no WriteBack or Evict of a
        taken line before its next fill, CR bound with real line states,
        and nine strengthening invariants (listed below)
-     - unbounded (k-induction of depth 3, smtbmc yices) at 2 lines, 4
-       entries, 2 windows and 2 IDs per port. A cover run (smtbmc yices,
-       depth 24) reaches a second fill after a snoop and its WriteBack
+     - unbounded (k-induction of depth 3, smtbmc yices) at 2 lines and
+       again at 4 lines, each with 4 entries, 2 windows and 2 IDs per port.
+       A cover run (smtbmc yices, depth 24, 2 lines) reaches a second fill
+       after a snoop and its WriteBack
    * - ``hb_ingress_trk``
      - no B without an accepted AW, no AW left without a B once the port and
        its tracker entries are idle, B class in AW order per ID, pieces of a
@@ -1046,8 +1047,9 @@ none is assumed:
 - ``cr_wait``: the lookup cycle is the first cycle of a CR wait, and CRVALID
   is asserted in the second.
 
-With these, induction closes at depth 3. Depths 1 and 2 fail on states
-that the base case does not reach. The cover task of the same harness
+With these, induction closes at depth 3 at both sizes. At 2 lines,
+depths 1 and 2 fail on states that the base case does not reach. A run
+at 8 lines and 8 entries did not finish within the run limit. The cover task of the same harness
 reaches ``refill_after_take`` (a fill without error of a line that
 an invalidating snoop took since its previous fill) at step 19 and
 ``writeback_after_refill`` (a WriteBack from such a fill) at step 23.

@@ -14,6 +14,7 @@ PROOFS=(
   "hb_lb_snoop|cover|refill_after_take writeback_after_refill|reached by a cover trace within depth 24 (smtbmc yices) at 2 lines, 4 entries, 2 windows, 2 IDs per port"
   "hb_tracker|full|order once lost port poison place data progress|bounded, depth 10 (smtbmc yices) at 32 entries, 32 lines, 16 IDs per port"
   "hb_lb_snoop|prove|unique_owner writeback_owned no_writeback_taken cr_bound_lines line_state_legal line_class own_open own_out wr_open wr_out grant_match snoop_capture cr_wait|unbounded (k-induction, smtbmc yices, depth 3) at 2 lines, 4 entries, 2 windows, 2 IDs per port"
+  "hb_lb_snoop|prove4|unique_owner writeback_owned no_writeback_taken cr_bound_lines line_state_legal line_class own_open own_out wr_open wr_out grant_match snoop_capture cr_wait|unbounded (k-induction, smtbmc yices, depth 3) at 4 lines, 4 entries, 2 windows, 2 IDs per port"
   "hb_tracker|small|order once lost port poison place data progress|unbounded (abc pdr) at 4 entries, 4 lines, 4 IDs per port"
   "hb_snoop_bound||cr_bound cr_for_snoop|unbounded (abc pdr) at 4 lines"
   "hb_apply_bound||apply_bound apply_step|unbounded (k-induction, smtbmc yices) at 2 windows"
