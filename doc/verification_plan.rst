@@ -1015,8 +1015,8 @@ The line buffer group includes the tracker and the snoop responder. The
 ACE side is a responder that sends fill beats only for an issued ownership
 request (four beats in order for ReadUnique, one for MakeUnique) and write
 responses only for an issued write. A device word belongs to a placed
-piece and the words of a piece arrive in address order. The data RAM is cut out
-(``cutpoint``), because no property depends on data values.
+piece and the words of a piece arrive in address order. The data RAM stays
+in the model, although no property depends on data values.
 
 The four ownership properties are not inductive alone, so the harness
 asserts nine invariants beside them. Each is proved in the same run and

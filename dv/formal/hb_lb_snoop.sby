@@ -19,7 +19,6 @@ smtbmc yices
 ~prove4: read_slang -D HB_NUM_LINES=2 -D HB_NUM_TRK=4 -D HB_NUM_WINDOWS=2 -D HB_AXI_ID_W=1 hb_pkg.sv hb_lb_pkg.sv hb_ram_2p.sv hb_lb_alloc.sv hb_lb_ram_arb.sv hb_lb_evict.sv hb_lb_queue.sv hb_lb_state.sv hb_line_buffer.sv hb_tracker_pkg.sv hb_tracker_arb.sv hb_tracker.sv hb_snoop.sv hb_lb_snoop_formal.sv --top hb_lb_snoop_formal
 prove4: read_slang -D HB_NUM_LINES=4 -D HB_NUM_TRK=4 -D HB_NUM_WINDOWS=2 -D HB_AXI_ID_W=1 hb_pkg.sv hb_lb_pkg.sv hb_ram_2p.sv hb_lb_alloc.sv hb_lb_ram_arb.sv hb_lb_evict.sv hb_lb_queue.sv hb_lb_state.sv hb_line_buffer.sv hb_tracker_pkg.sv hb_tracker_arb.sv hb_tracker.sv hb_snoop.sv hb_lb_snoop_formal.sv --top hb_lb_snoop_formal
 prep -top hb_lb_snoop_formal
-cutpoint hb_ram_2p
 async2sync
 
 [files]
