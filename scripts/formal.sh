@@ -82,7 +82,6 @@ for row in "${PROOFS[@]}"; do
   IFS='|' read -r sby_base task properties method <<< "$row"
   name=$(run_name "$sby_base" "$task")
   status=$(run_status "$name")
-  method=${method/LB_DEPTH/$(sby_depth hb_lb_snoop)}
   method=${method/ING_DEPTH/$(sby_depth hb_ingress_trk)}
   for property in $properties; do
     if grep -aq "failed assertion [a-z_]*\.${property}_ap" "$BUILD/$name.log"; then
