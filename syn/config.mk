@@ -54,5 +54,11 @@ export PDN_TCL = $(HB_ROOT)/syn/pdn.tcl
 export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 
 # PLACEMENT AND ROUTING
+# The macros block Metal1 to Metal4, and Metal5 runs only across them, so
+# TopMetal1 is opened for routing to give vertical tracks over the macro
+# columns (the clock tree otherwise detours around them). Global routing
+# showed 26% usage, so placement is not routability driven.
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
+export MAX_ROUTING_LAYER = TopMetal1
+export GPL_ROUTABILITY_DRIVEN = 0
