@@ -42,6 +42,7 @@ class hb_tb_system_random_test extends hb_tb_reconfig_test;
   hb_tb_err_monitor           err_monitor;
   hb_tb_burst                 held_back    [$];
   bit                         feeding;
+  int                         round_count;
 
   // EVENT COUNTS
   longint                     ace_b_errors;
@@ -66,7 +67,14 @@ class hb_tb_system_random_test extends hb_tb_reconfig_test;
 
   function new(hb_tb_env env);
     super.new(env);
+    round_count = Rounds;
   endfunction
+
+  // Tests derived from this one change their knobs here, after the base
+  // setup and before the first round. It is empty here, so the stimulus of
+  // a system_random seed does not change.
+  virtual task adjust_knobs();
+  endtask
 
   // ACE ERROR MONITOR
   task watch_ace_errors();
@@ -166,7 +174,7 @@ class hb_tb_system_random_test extends hb_tb_reconfig_test;
   endfunction
 
   // One burst of the mix. Error lines are placed by the round.
-  function hb_tb_burst mixed_burst(int port);
+  virtual function hb_tb_burst mixed_burst(int port);
     hb_tb_rng rng = env.dev[port].rng;
     hb_tb_burst item;
     int window;
@@ -299,7 +307,7 @@ class hb_tb_system_random_test extends hb_tb_reconfig_test;
   // Windows drift back to their base form and a disabled port is enabled
   // again at the next apply, so decode errors stay a small part of the
   // traffic.
-  function void mutate(ref hb_tb_window_t next[TB_WINDOWS], ref bit [1:0] next_enable);
+  virtual function void mutate(ref hb_tb_window_t next[TB_WINDOWS], ref bit [1:0] next_enable);
     next = env.windows;
     next_enable = env.port_enable;
     for (int index = 0; index < 4; index++) begin
@@ -747,7 +755,8 @@ class hb_tb_system_random_test extends hb_tb_reconfig_test;
       watch_ace_errors();
     join_none
 
-    for (int number = 0; number < Rounds; number++) round(number);
+    adjust_knobs();
+    for (int number = 0; number < round_count; number++) round(number);
 
     rewrite_loss_lines();
     clear_sticky();
