@@ -210,5 +210,6 @@ package hb_tb_pkg;
   `include "hb_tb_tests_decode.svh"
   `include "hb_tb_tests_error_log.svh"
   `include "hb_tb_tests_cover.svh"
+  `include "hb_tb_tests_hunt.svh"
 
 endpackage

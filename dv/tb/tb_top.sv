@@ -175,6 +175,7 @@ module tb_top;
     if (test == null) test = create_decode_order_test(name, env);
     if (test == null) test = create_error_log_test(name, env);
     if (test == null) test = create_cover_test(name, env);
+    if (test == null) test = create_hunt_test(name, env);
     if (test == null) tb_fail("unknown test name");
     test.run();
   end
