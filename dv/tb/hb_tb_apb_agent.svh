@@ -3,10 +3,12 @@
 class hb_tb_apb_agent;
   virtual hb_tb_apb_if vif;
   virtual hb_tb_sys_if sys;
+  semaphore            bus;  // one access at a time when two threads use the port
 
   function new(virtual hb_tb_apb_if vif, virtual hb_tb_sys_if sys);
     this.vif = vif;
     this.sys = sys;
+    bus = new(1);
   endfunction
 
   function void drive_idle();
@@ -21,6 +23,7 @@ class hb_tb_apb_agent;
 
   task access (bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
                output bit [31:0] rdata, output bit slverr);
+    bus.get(1);
     @(negedge vif.clk);
     vif.psel = 1;
     vif.penable = 0;
@@ -36,6 +39,7 @@ class hb_tb_apb_agent;
     slverr = vif.pslverr;
     @(negedge vif.clk);
     drive_idle();
+    bus.put(1);
   endtask
 
   task write(bit [11:0] addr, bit [31:0] data, output bit slverr);
