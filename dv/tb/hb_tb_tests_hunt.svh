@@ -2,6 +2,7 @@ typedef enum int {
   HUNT_SNOOP_STORM,
   HUNT_LONG_LATENCY,
   HUNT_PORT_TOGGLE,
+  HUNT_QUIESCE,
   HUNT_COMBINED
 } hb_tb_hunt_profile_e;
 
@@ -13,7 +14,9 @@ typedef enum int {
 //   long latency  slow interconnect, B and R backpressure, 256-beat narrow
 //                 INCR bursts and multi-line full-line streams
 //   port toggle   most applies disable one port, and the next enables it
-//   combined      all three at once
+//   quiesce       QUIESCE set and cleared on a random port all through the
+//                 test
+//   combined      snoop storm, long latency and port toggle at once
 class hb_tb_hunt_system_test extends hb_tb_system_random_test;
   localparam int HuntRounds = 4;
   localparam int StormPct = 60;
@@ -22,11 +25,18 @@ class hb_tb_hunt_system_test extends hb_tb_system_random_test;
   localparam int TogglePct = 60;
 
   hb_tb_hunt_profile_e        profile;
-  bit                  [31:0] hot_lines     [$];
+  bit                  [31:0] hot_lines     [       $];
   int                         storm_bursts;
   int                         long_bursts;
   int                         stream_bursts;
   int                         disables;
+
+  // QUIESCE WINDOWS
+  // Write cycles of each QUIESCE set and of its clear, per port
+  bit                         toggling;
+  bit                         toggler_busy;
+  longint                     quiesce_from  [TB_PORTS] [$];
+  longint                     quiesce_to    [TB_PORTS] [$];
 
   function new(hb_tb_env env, hb_tb_hunt_profile_e profile);
     super.new(env);
@@ -35,7 +45,7 @@ class hb_tb_hunt_system_test extends hb_tb_system_random_test;
   endfunction
 
   function bit uses(hb_tb_hunt_profile_e kind);
-    return profile == kind || profile == HUNT_COMBINED;
+    return profile == kind || (profile == HUNT_COMBINED && kind != HUNT_QUIESCE);
   endfunction
 
   virtual task adjust_knobs();
@@ -78,7 +88,74 @@ class hb_tb_hunt_system_test extends hb_tb_system_random_test;
       // round trip at a time, far past the default progress limit.
       env.rsb.stall_limit = 50_000;
     end
+    if (uses(HUNT_QUIESCE)) begin
+      toggling = 1;
+      fork
+        toggle_quiesce();
+      join_none
+    end
   endtask
+
+  // The write cycle is the first access cycle, two cycles before the
+  // access returns.
+  task toggle_quiesce();
+    toggler_busy = 1;
+    while (toggling) begin
+      int port;
+      bit [31:0] status;
+      env.cycles(int'(env.rng.range(50, 500)));
+      if (!toggling) break;
+      port = int'(env.rng.range(0, 1));
+      env.apb.write_ok(REG_QUIESCE, 32'h1 << port);
+      quiesce_from[port].push_back(env.sys.cycle - 2);
+      env.apb.read_ok(REG_STATUS, status);
+      if (!status[4+port])
+        tb_fail($sformatf("STATUS %08h with QUIESCE set for port %0d", status, port));
+      env.cycles(int'(env.rng.range(10, 300)));
+      env.apb.write_ok(REG_QUIESCE, 32'h0);
+      quiesce_to[port].push_back(env.sys.cycle - 2);
+    end
+    toggler_busy = 0;
+  endtask
+
+  // QUIESCE acts from the cycle after its write, so no AW or AR of the port
+  // completes its handshake from that cycle to the write that clears it.
+  function void check_quiesce();
+    int checked = 0;
+    for (int port = 0; port < TB_PORTS; port++) begin
+      foreach (quiesce_from[port][index]) begin
+        longint first = quiesce_from[port][index] + 1;
+        longint last = quiesce_to[port][index];
+        checked++;
+        foreach (env.model.writes[entry]) begin
+          hb_tb_write write = env.model.writes[entry];
+          if (write.port == port && write.aw_cycle >= first && write.aw_cycle <= last)
+            tb_fail($sformatf(
+                    "port %0d took an AW in cycle %0d, quiesced from %0d to %0d: %s",
+                    port,
+                    write.aw_cycle,
+                    first,
+                    last,
+                    write.describe()
+                    ));
+        end
+        foreach (reads_sent[entry]) begin
+          hb_tb_read read = reads_sent[entry];
+          if (read.port == port && read.ar_cycle >= first && read.ar_cycle <= last)
+            tb_fail($sformatf(
+                    "port %0d took an AR in cycle %0d, quiesced from %0d to %0d: %s",
+                    port,
+                    read.ar_cycle,
+                    first,
+                    last,
+                    read.describe()
+                    ));
+        end
+      end
+    end
+    $display("quiesce: %0d windows checked", checked);
+    if (checked == 0) tb_fail("QUIESCE was never set");
+  endfunction
 
   // STIMULUS
   // A 256-beat burst of 8, 16 or 32-bit beats fits the general area of a
@@ -149,6 +226,9 @@ class hb_tb_hunt_system_test extends hb_tb_system_random_test;
 
   virtual task body();
     super.body();
+    toggling = 0;
+    wait (!toggler_busy);
+    if (uses(HUNT_QUIESCE)) check_quiesce();
     $display(
         "hunt %s: %0d bursts to the hot lines, %0d 256-beat bursts, %0d full-line streams, %0d port disables, %0d snoops, %0d on held lines",
         profile.name(), storm_bursts, long_bursts, stream_bursts, disables, env.ace.snoops_sent,
@@ -702,6 +782,10 @@ function automatic hb_tb_test create_hunt_test(string name, hb_tb_env env);
     end
     "hunt_port_toggle": begin
       hb_tb_hunt_system_test test = new(env, HUNT_PORT_TOGGLE);
+      return test;
+    end
+    "hunt_quiesce": begin
+      hb_tb_hunt_system_test test = new(env, HUNT_QUIESCE);
       return test;
     end
     "hunt_combined": begin

@@ -773,8 +773,8 @@ class hb_tb_system_random_test extends hb_tb_reconfig_test;
     $display(
         "narrow writes: %0d bursts of 8-bit beats, %0d INCR bursts off their size; device reads of CPU lines: %0d, %0d cells checked by tag, %0d held a CPU store",
         byte_bursts, unaligned_bursts, cpu_reads, cpu_sb.read_cells, cpu_sb.read_cells_cpu);
-    $display("apply time: longest %0d cycles (system_random, backpressure and errors)",
-             worst_apply);
+    $display("apply time: longest %0d cycles (%s, backpressure and errors)", worst_apply,
+             tb_test_name);
     if (switched == 0) tb_fail("no apply switched");
     if (byte_bursts == 0 || unaligned_bursts == 0) tb_fail("no narrow burst of 8-bit beats or off its size");
     if (cpu_sb.read_cells_cpu == 0) tb_fail("no device read of a CPU line returned a CPU store");
