@@ -644,8 +644,9 @@ endclass
 
 // ERR_COUNT SATURATION
 // Read beats of lines whose interconnect reads fail count one event each
-// (code 7). Two passes of 128 reads of 256 beats take the count past 0xFFFF
-// while port 1 adds decode errors, so two units report around the crossing.
+// (code 7). Passes of 128 and 136 reads of 256 beats take the count past
+// 0xFFFF while port 1 adds decode errors, so two units report around the
+// crossing.
 // The count must stop at 0xFFFF and start again from zero after a clear.
 class hb_tb_hunt_err_count_saturate_test extends hb_tb_error_log_test;
   localparam bit [31:0] ErrorBase = 32'h1000_8000;
@@ -659,8 +660,8 @@ class hb_tb_hunt_err_count_saturate_test extends hb_tb_error_log_test;
     super.new(env);
   endfunction
 
-  // Decode errors from port 1 start a few events short of the limit, so
-  // they reach the log in the same cycles as read errors around it.
+  // Decode errors from port 1 start a few events short of the limit, while
+  // read errors still arrive.
   task decode_errors_at(int unsigned events, int count);
     while (env.model.err_events < events) @(posedge env.sys.clk);
     for (int index = 0; index < count; index++) begin
