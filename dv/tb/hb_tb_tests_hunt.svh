@@ -3,6 +3,7 @@ typedef enum int {
   HUNT_LONG_LATENCY,
   HUNT_PORT_TOGGLE,
   HUNT_QUIESCE,
+  HUNT_EVICT,
   HUNT_COMBINED
 } hb_tb_hunt_profile_e;
 
@@ -16,6 +17,8 @@ typedef enum int {
 //   port toggle   most applies disable one port, and the next enables it
 //   quiesce       QUIESCE set and cleared on a random port all through the
 //                 test
+//   eviction      EVICT rewritten all through the test, with the idle
+//                 counter often off and LOW_WATER from 0 (read as 1) to 32
 //   combined      snoop storm, long latency and port toggle at once
 class hb_tb_hunt_system_test extends hb_tb_system_random_test;
   localparam int HuntRounds = 4;
@@ -34,7 +37,8 @@ class hb_tb_hunt_system_test extends hb_tb_system_random_test;
   // QUIESCE WINDOWS
   // Write cycles of each QUIESCE set and of its clear, per port
   bit                         toggling;
-  bit                         toggler_busy;
+  int                         togglers;
+  int                         evict_writes;
   longint                     quiesce_from  [TB_PORTS] [$];
   longint                     quiesce_to    [TB_PORTS] [$];
 
@@ -45,7 +49,8 @@ class hb_tb_hunt_system_test extends hb_tb_system_random_test;
   endfunction
 
   function bit uses(hb_tb_hunt_profile_e kind);
-    return profile == kind || (profile == HUNT_COMBINED && kind != HUNT_QUIESCE);
+    return profile == kind ||
+        (profile == HUNT_COMBINED && kind != HUNT_QUIESCE && kind != HUNT_EVICT);
   endfunction
 
   virtual task adjust_knobs();
@@ -88,18 +93,41 @@ class hb_tb_hunt_system_test extends hb_tb_system_random_test;
       // round trip at a time, far past the default progress limit.
       env.rsb.stall_limit = 50_000;
     end
+    toggling = 1;
     if (uses(HUNT_QUIESCE)) begin
-      toggling = 1;
       fork
         toggle_quiesce();
       join_none
     end
+    if (uses(HUNT_EVICT)) begin
+      fork
+        toggle_evict();
+      join_none
+    end
+  endtask
+
+  // The idle counter is never left off for long, because the end of each
+  // round waits for the bridge to release every line.
+  task toggle_evict();
+    togglers++;
+    while (toggling) begin
+      bit [15:0] idle_cycles;
+      bit [ 5:0] low_water;
+      env.cycles(int'(env.rng.range(100, 800)));
+      if (!toggling) break;
+      idle_cycles = env.rng.chance(35) ? 16'd0 : 16'(env.rng.range(1, 200));
+      low_water   = 6'(env.rng.range(0, 32));
+      env.apb.write_ok(REG_EVICT, {10'b0, low_water, idle_cycles});
+      evict_writes++;
+    end
+    env.apb.write_ok(REG_EVICT, {10'b0, 6'd4, 16'd8});
+    togglers--;
   endtask
 
   // The write cycle is the first access cycle, two cycles before the
   // access returns.
   task toggle_quiesce();
-    toggler_busy = 1;
+    togglers++;
     while (toggling) begin
       int port;
       bit [31:0] status;
@@ -115,7 +143,7 @@ class hb_tb_hunt_system_test extends hb_tb_system_random_test;
       env.apb.write_ok(REG_QUIESCE, 32'h0);
       quiesce_to[port].push_back(env.sys.cycle - 2);
     end
-    toggler_busy = 0;
+    togglers--;
   endtask
 
   // QUIESCE acts from the cycle after its write, so no AW or AR of the port
@@ -227,8 +255,12 @@ class hb_tb_hunt_system_test extends hb_tb_system_random_test;
   virtual task body();
     super.body();
     toggling = 0;
-    wait (!toggler_busy);
+    wait (togglers == 0);
     if (uses(HUNT_QUIESCE)) check_quiesce();
+    if (uses(HUNT_EVICT)) begin
+      $display("eviction: %0d EVICT writes", evict_writes);
+      if (evict_writes == 0) tb_fail("EVICT was never rewritten");
+    end
     $display(
         "hunt %s: %0d bursts to the hot lines, %0d 256-beat bursts, %0d full-line streams, %0d port disables, %0d snoops, %0d on held lines",
         profile.name(), storm_bursts, long_bursts, stream_bursts, disables, env.ace.snoops_sent,
@@ -787,6 +819,10 @@ function automatic hb_tb_test create_hunt_test(string name, hb_tb_env env);
     end
     "hunt_quiesce": begin
       hb_tb_hunt_system_test test = new(env, HUNT_QUIESCE);
+      return test;
+    end
+    "hunt_evict": begin
+      hb_tb_hunt_system_test test = new(env, HUNT_EVICT);
       return test;
     end
     "hunt_combined": begin
