@@ -613,6 +613,44 @@ out before the apply ended.
      - every apply within its bound under the target's conditions, seeds 1
        to 8. Reports its longest ``apply time``
      - fails on all eight seeds, known issue
+   * - ``hunt_snoop_storm``
+     - one CPU line per coherent window, CPU agents without think time and
+       60% partial writes to those lines from both ports, with every check
+       of ``system_random``
+     - passes
+   * - ``hunt_port_toggle``
+     - as ``system_random``, and 60% of the applies disable a port that the
+       next apply enables again
+     - passes
+   * - ``hunt_quiesce``
+     - ``QUIESCE`` set on a random port for 10 to 300 cycles throughout. No
+       AW or AR handshake from the cycle after the set to the clear, and
+       ``PORT_STOPPED`` reads 1
+     - passes
+   * - ``hunt_evict``
+     - ``EVICT`` rewritten every 100 to 800 cycles, idle counter off 35% of
+       the time and ``LOW_WATER`` from 0 to 32
+     - passes
+   * - ``hunt_combined``
+     - snoop storm, long latency and port toggling together
+     - passes
+   * - ``hunt_flip_hammer``
+     - CPUs load and store the lines of windows 0 and 1 while both ports
+       write them. Before each flip to non-coherent the CPUs clean and drop
+       their copies and then read the lines with ReadOnce only, and the
+       window flips back later. CPU scoreboard and final memory
+     - passes
+   * - ``hunt_reset_apply``
+     - reset during an apply, with W beats ahead of an untaken AW and a
+       ReadOnce snoop owed its CR. An AW and an AR wait for the first
+       ordinary cycle: SLVERR, ``ERR_COUNT`` 2 with code 3, registers at
+       reset values. Ends with an apply under traffic and a memory check
+     - passes
+   * - ``hunt_err_count_saturate``
+     - 32,768 read errors counted exactly, then decode errors across
+       0xFFFF. ``ERR_COUNT`` holds 0xFFFF with OVERFLOW clear, and after
+       ``ERR_CLEAR`` one error reads back as count 1 with its record
+     - passes
 
 Cover points and error log
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
