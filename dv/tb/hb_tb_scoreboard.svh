@@ -215,10 +215,10 @@ class hb_tb_read_scoreboard;
   // alike on ACE, so an AR may have been matched to the wrong one. When the
   // device returns a piece whose twin has the ACE data instead, and the twin
   // has not been returned yet, the two trade their ACE side.
-  function void take_twin(hb_tb_read_piece piece);
+  function void take_twin(hb_tb_read_piece piece, int need);
     foreach (issued_pieces[index]) begin
       hb_tb_read_piece twin = issued_pieces[index];
-      if (twin == piece || twin.ace_beats == 0) continue;
+      if (twin == piece || twin.ace_beats <= need) continue;
       if (twin.addr != piece.addr || twin.len != piece.len || twin.burst != piece.burst ||
           twin.read.size != piece.read.size || twin.read.coherent != piece.read.coherent)
         continue;
@@ -226,6 +226,21 @@ class hb_tb_read_scoreboard;
       swap_ace_side(piece, twin);
       return;
     end
+  endfunction
+
+  // The response of ACE beat `index` of a twin piece whose read has brought
+  // it, for a twin that has started its device beats on a swapped read.
+  function bit twin_resp(hb_tb_read_piece piece, int index, output bit [1:0] resp);
+    foreach (issued_pieces[position]) begin
+      hb_tb_read_piece twin = issued_pieces[position];
+      if (twin == piece || twin.ace_beat_resp.size() <= index) continue;
+      if (twin.addr != piece.addr || twin.len != piece.len || twin.burst != piece.burst ||
+          twin.read.size != piece.read.size || twin.read.coherent != piece.read.coherent)
+        continue;
+      resp = twin.ace_beat_resp[index];
+      return 1;
+    end
+    return 0;
   endfunction
 
   function void swap_ace_side(hb_tb_read_piece first, hb_tb_read_piece second);
@@ -309,14 +324,19 @@ class hb_tb_read_scoreboard;
                 "error burst returned data %016h on beat %0d: %s", data, beat, read.describe()));
     end else begin
       piece = piece_of_beat(read, beat);
-      if (!piece.issued || piece.ace_beats == 0) take_twin(piece);
+      // Pieces of equal address and shape cannot be told apart at the ACE
+      // port, so a beat that its piece's ACE read has not brought yet may
+      // belong to the read matched to a twin that has not started.
+      if (!piece.issued || beat - piece.first_beat >= piece.ace_beat_resp.size())
+        take_twin(piece, beat - piece.first_beat);
       if (!piece.issued || piece.ace_beats == 0)
         tb_fail($sformatf("R beat %0d before its ACE data: %s", beat, piece.describe()));
       // Device beat k of a piece is ACE beat k of its read and carries
       // that beat's response, also when its 16-byte word holds other beats.
-      if (beat - piece.first_beat >= piece.ace_beat_resp.size())
+      if (beat - piece.first_beat < piece.ace_beat_resp.size())
+        expected = piece.ace_beat_resp[beat-piece.first_beat];
+      else if (!twin_resp(piece, beat - piece.first_beat, expected))
         tb_fail($sformatf("R beat %0d before its ACE beat: %s", beat, piece.describe()));
-      expected = piece.ace_beat_resp[beat-piece.first_beat];
       // CPU stores are writers too on the lines the CPU agents use, so
       // coherent data of those lines are checked by the CPU scoreboard.
       if (expected == RESP_OKAY && ace.cpu_enable && read.coherent && ace.cpu_line(piece.line))
