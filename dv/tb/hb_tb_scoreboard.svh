@@ -212,16 +212,19 @@ class hb_tb_read_scoreboard;
   endfunction
 
   // Two pieces with the same address, length, size, burst and class look
-  // alike on ACE, so an AR may have been matched to the wrong one. When the
-  // device returns a piece whose twin has the ACE data instead, and the twin
-  // has not been returned yet, the two trade their ACE side.
+  // alike on ACE, so an AR may have been matched to the wrong one.
+  function bit same_shape(hb_tb_read_piece first, hb_tb_read_piece second);
+    return first.addr == second.addr && first.len == second.len && first.burst == second.burst &&
+        first.read.size == second.read.size && first.read.coherent == second.read.coherent;
+  endfunction
+
+  // When the device returns a piece whose twin has the ACE data instead, and
+  // the twin has not been returned yet, the two trade their ACE side.
   function void take_twin(hb_tb_read_piece piece, int need);
     foreach (issued_pieces[index]) begin
       hb_tb_read_piece twin = issued_pieces[index];
       if (twin == piece || twin.ace_beats <= need) continue;
-      if (twin.addr != piece.addr || twin.len != piece.len || twin.burst != piece.burst ||
-          twin.read.size != piece.read.size || twin.read.coherent != piece.read.coherent)
-        continue;
+      if (!same_shape(twin, piece)) continue;
       if (twin.read.data.size() > twin.first_beat) continue;
       swap_ace_side(piece, twin);
       return;
@@ -234,9 +237,7 @@ class hb_tb_read_scoreboard;
     foreach (issued_pieces[position]) begin
       hb_tb_read_piece twin = issued_pieces[position];
       if (twin == piece || twin.ace_beat_resp.size() <= index) continue;
-      if (twin.addr != piece.addr || twin.len != piece.len || twin.burst != piece.burst ||
-          twin.read.size != piece.read.size || twin.read.coherent != piece.read.coherent)
-        continue;
+      if (!same_shape(twin, piece)) continue;
       resp = twin.ace_beat_resp[index];
       return 1;
     end
