@@ -63,8 +63,14 @@ package hb_pkg;
   localparam int unsigned OWED_BEATS_MAX = 16;  // W beats owed to accepted AWs
   localparam int unsigned AHEAD_BEATS_MAX = 16;  // placed beats waiting for data
   localparam int unsigned WBUF_DEPTH = 16;
-  localparam int unsigned BQ_DEPTH = 4;
   localparam int unsigned NC_PIECES_MAX = 4;  // non-coherent pieces in flight per port
+
+  // A port reserves a B entry at every AW handshake. One entry per burst that
+  // the port can hold between acceptance and its B keeps the queue from ever
+  // stopping AW while BREADY is high: every tracker entry, the burst FIFO, the
+  // decode stage and the B output register.
+  localparam int unsigned BQ_DEPTH = NUM_TRK + 8;
+  localparam int unsigned BQ_IDX_W = $clog2(BQ_DEPTH);
 
   localparam int unsigned OWN_LIMIT_MAX = NUM_LINES;
   localparam int unsigned READ_LIMIT_MAX = NUM_RD_SLOTS;
@@ -180,6 +186,7 @@ package hb_pkg;
     logic [LINE_OFS_W-1:0]  byte_lo;    // first byte of the span in the line
     logic [LINE_OFS_W-1:0]  byte_hi;    // last byte of the span, inclusive
     logic                   last;       // last piece of its burst
+    logic [BQ_IDX_W-1:0]    bq;         // B entry of its burst
   } piece_t;
 
   typedef struct packed {
@@ -216,6 +223,12 @@ package hb_pkg;
     logic [AXI_ID_W-1:0] id;
     axi_resp_e           resp;
   } bresp_t;
+
+  // A retired piece as the B queue of its port sees it
+  typedef struct packed {
+    logic [BQ_IDX_W-1:0] bq;
+    logic                err;  // dropped, or WLAST error on its burst
+  } piece_retire_t;
 
   // READS FROM DEVICE PORTS
   typedef struct packed {
