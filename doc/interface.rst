@@ -108,11 +108,12 @@ Write behaviour
 **Terms.** A line is 64 aligned bytes. A piece is a run of consecutive beats
 of one burst that fall in one line, so a burst is cut at line boundaries and
 a WRAP burst over two lines can have three pieces. The span of a piece is the
-byte range from its first to its last addressed byte. Writes of one port are
-ordered when either is strict or both carry the same AXI ID, and the writes
-ordered with each other form a stream. Strict and relaxed come from the
-window the burst decodes to. A write commits when its bytes join the line's
-visible image, which CPU agents see from then on.
+byte range from its first to its last addressed byte. A write is one burst,
+and the burst is the unit of ordering. Writes of one port are ordered when
+either is strict or both carry the same AXI ID, and the writes ordered with
+each other form a stream. Strict and relaxed come from the window the burst
+decodes to. A piece commits when its bytes join the line's visible image,
+which CPU agents see from then on.
 
 **Decode.** The AW is decoded against the active window table. The first
 check that fails sets the response:
@@ -140,18 +141,32 @@ A burst that fails decode is an error burst. It has no side effect on memory
 or on any line, its W beats are consumed and discarded, and the error is
 logged.
 
-**Acceptance.** A port takes an AW only while it is not stopped and the W
-beats it is still owed for accepted bursts, plus the new burst's AWLEN+1,
-come to 16 or fewer. When the port is owed nothing it takes a burst of any
-length. Error bursts count toward the 16 like any other burst.
+**Acceptance.** A port takes an AW only while all of the following hold:
 
-A burst to a non-coherent window is held in the decode stage while the
-port's non-coherent pieces in flight, plus the burst's own pieces, would
-exceed 4, unless the port has none in flight. A piece is in flight from the
-cycle its burst leaves decode until it commits or is dropped. The held
-burst has already completed its AW handshake, and the port takes no further
-AW while it waits. The same holds for an error burst, which waits in decode
-until every older burst of its ID on the port has had its B.
+* the port is not stopped
+* the W beats it is still owed for accepted bursts, plus the new burst's
+  AWLEN+1, come to 16 or fewer, or it is owed nothing
+* it has a free B entry
+* no burst is held in its decode stage.
+
+Error bursts and bursts to a disabled port count toward the 16 and take a B
+entry like any other burst.
+
+**B entries.** Each port has ``BQ_DEPTH`` B entries and reserves one at every
+AW handshake. The entry is freed by the handshake of that burst's B.
+``BQ_DEPTH`` is the number of write trackers plus 8, which is 40 at full
+size. That gives an entry to every burst a port can hold in the trackers, in
+its ingress stages and in its B output register, so the entries do not hold
+back AW acceptance while ``bready`` is high. While every entry of a port is
+reserved, ``awready`` of that port is low.
+
+**Non-coherent admission.** Each port has at most ``NC_BURSTS_MAX``
+non-coherent bursts in flight, and ``NC_BURSTS_MAX`` is 2. A non-coherent
+burst is in flight from the cycle it enters the decode stage until every one
+of its pieces has committed or been dropped. The burst in the decode stage
+counts, so a burst to a non-coherent window is held in decode while the port
+has ``NC_BURSTS_MAX`` - 1 other non-coherent bursts in flight. The held burst
+has completed its AW handshake, and its W beats are taken as usual.
 
 **W beats.** The beat count of every burst is AWLEN+1, taken from the AW and
 never from WLAST. W beats that arrive before their AW wait in a per-port
@@ -166,53 +181,82 @@ its data are written as received and it answers SLVERR. A WLAST on a beat of
 an earlier burst does not end that burst, and the next burst starts on the
 beat after beat AWLEN+1.
 
-**Commit order.** A write commits only after every older write of its stream
-has committed or been dropped. Writes of different streams commit in any
-order. A burst answers its B when its last piece has committed or been
-dropped.
+**Commit order.** Every piece of a burst commits only after every piece of
+every older burst of its stream has committed. The order in which the pieces
+of one burst commit is free. Bursts of different streams commit in any
+order.
 
 **B responses.**
 
-* One B per burst. On each port, bursts of one ID get their B in AW order.
-  The order between IDs is free.
-* An error burst gets its B only after every older burst of the same ID on
-  that port has had its B.
-* BRESP is OKAY, SLVERR for a WLAST error, a disabled port, a burst error or
-  a dropped write, and DECERR for a decode error. A dropped burst answers
-  SLVERR even when it also had another error.
-* A burst whose earlier pieces committed before a later piece was dropped
-  keeps the committed pieces visible and answers SLVERR.
-* ``bvalid`` holds until ``bready``. A port holds up to 4 B responses, and
-  while they wait the port keeps accepting W beats but its bursts do not
-  complete.
-* Unlike RREADY, a long BREADY low is felt by the other port. The waiting
-  writes keep their trackers and line buffers, so the other port's writes
-  can wait for a free one. A line whose writes wait for their B also holds
-  its RACK, and RACK leaves in order, so once ``LIMITS.READ`` reads wait
-  behind it no further read is issued on either port. Both resume when
-  BREADY rises.
+* One B per burst. Each port returns its B responses in the order it
+  accepted the AWs, whatever their IDs.
+* A burst's B is sent only after every one of its pieces has committed or
+  been dropped. An error burst's B is sent only after all of its AWLEN+1 W
+  beats have been taken.
+* BRESP is OKAY when every piece committed and WLAST was correct. It is
+  SLVERR when any piece was dropped, for a WLAST error, for a burst error and
+  for a disabled port, and DECERR for a decode error. A burst with a dropped
+  piece answers SLVERR even when it also had another error.
+* ``bvalid`` holds until ``bready``. While B responses wait for the device,
+  the port keeps accepting W beats and AWs as long as it has free B
+  entries.
+* A commit never waits on a device port. A device that holds ``bready`` low
+  stops only the AW acceptance of its own port, and only once every B entry
+  of the port is reserved. Commits, RACK, snoop responses, reads of both
+  ports and writes of the other port go on as usual.
 
-**Drop.** A write is dropped when its line's ReadUnique or MakeUnique gets an
-error response, or when its own WriteNoSnoop gets an error response. A
-dropped write never becomes visible. Everything ordered behind it is dropped
-too, directly or through other dropped writes, and so is every other write
-that was waiting in the same line. Each dropped write answers SLVERR in its
-burst's B, and the drop sets ``IRQ_STATUS.DROP``.
+**Drop.** A piece is dropped when the ReadUnique or MakeUnique of its line
+gets an error response, which drops every piece waiting in that line, or
+when its own WriteNoSnoop gets an error response. A dropped piece never
+becomes visible. Every piece of every younger burst ordered behind it is
+dropped too, directly or through other dropped pieces. The other pieces of the
+dropped piece's own burst are not ordered behind it. Those that committed
+stay visible, and whether one that has not yet committed commits or is
+dropped is free. The burst answers SLVERR, and the drop sets
+``IRQ_STATUS.DROP``.
 
-**Sticky drop.** Every dropped write also marks its stream on its port. A
+**Sticky drop.** Every dropped piece also marks its stream on its port. A
 strict write marks the whole port and any other write its AXI ID. A strict
-write dropped behind a relaxed one therefore marks the whole port. Every write
-of a marked stream that is placed later is dropped with SLVERR, and each of
-its pieces is logged with code 13. A strict write on a port with any marked
-ID is dropped too. The marks stay until software writes 1 to the port's
-``DROP_STICKY`` bit, which clears every mark of that port. A write placed in the cycle the clear takes effect
-may or may not be dropped. This is how a flag written behind lost data is kept
-from becoming visible even when it is already waiting at the port.
+write dropped behind a relaxed one therefore marks the whole port. Every
+piece of a marked stream that is placed later is dropped, and each is logged
+with code 13. A strict write on a port with any marked ID is dropped too.
+The marks stay until software writes 1 to the port's ``DROP_STICKY`` bit,
+which clears every mark of that port. A piece placed in the cycle the clear
+takes effect may or may not be dropped. A mark is set before the B of the
+dropped burst, so a flag written behind lost data is dropped whether it was
+accepted before or after that B.
 
-**Non-coherent windows.** A write to a non-coherent window is written to
-memory with WriteNoSnoop once every older write of its stream has committed,
-and it commits at the OKAY response. Two such writes from one stream reach
-memory in stream order.
+**Non-coherent windows.** Every piece of a burst to a non-coherent window is
+written to memory with its own WriteNoSnoop, carrying the strobes of its
+written bytes, and commits at the OKAY response. A piece issues its
+WriteNoSnoop once its data are complete and every piece of every older burst
+of its stream has committed. The pieces of one burst do not wait for each
+other, so they can be outstanding on ACE together and reach memory in any
+order. They never share a byte. A WriteNoSnoop piece commits only at its B,
+so no WriteNoSnoop of a burst is issued before every WriteNoSnoop of the
+older bursts of its stream has had its B. Two non-coherent bursts of one
+stream therefore never overlap on the ACE port, and they reach memory in
+stream order.
+
+**Coherent line release.** An owned line is written back with WriteBack, or
+released with Evict when it is clean and nothing was written, once it is
+closed and its last live write has committed or been dropped. A line whose
+64 bytes have all been written and committed requests its WriteBack at
+once, with one exception. If a coherent write to that line is waiting to be
+placed when the line's last write commits (its bytes overlapped a write that
+had not yet committed) and the line is not closed, the write is placed in the
+line after the commit, and the line is not written back or requested again
+in between. A line closes when:
+
+* it has had no placement and no commit for ``EVICT.IDLE_CYCLES`` cycles
+* fewer lines than ``EVICT.LOW_WATER`` are free, closing or evicting
+* a read waits on it
+* a non-coherent write to the same address waits for it
+* an apply closes its window.
+
+A closed line takes no new write and is never held back for a waiting one.
+The waiting write is placed after the line's WriteBack or Evict has had its
+B, and the line is requested again.
 
 Read behaviour
 ~~~~~~~~~~~~~~
@@ -525,11 +569,16 @@ R, RACK and WACK
 * RACK is one pulse per read transaction, issued in the order the
   transactions' last beats were received, at the earliest two cycles after
   the handshake of the last beat. An R beat with an unknown ID gets no RACK.
-* RACK for a ReadUnique or MakeUnique waits while any write of the line that
-  was ready (not dropped, every older write of its stream committed, data
-  complete) in the first cycle the line read as owned has not yet committed.
-  Later RACKs queue behind it. An ownership request answered with an error
-  does not wait.
+* RACK for a ReadUnique or MakeUnique waits while any piece of the line that
+  was ready (not dropped, every piece of the older bursts of its stream
+  committed, data complete) in the first cycle the line read as owned has
+  not yet committed. Later RACKs queue behind it. An ownership request
+  answered with an error does not wait.
+* ``RACK_BOUND`` is 48 cycles. The RACK of a ReadUnique or MakeUnique is
+  issued at most ``RACK_BOUND`` cycles after the handshake of its last R
+  beat when no AC handshake takes place in that interval. The bound holds
+  whatever the device ports do, including ``bready``, ``rready`` or
+  ``wvalid`` held low.
 * WACK is one pulse in the cycle after each B handshake.
 * A ReadUnique or MakeUnique error ends that line's ownership request and
   drops its writes (code 5). A ReadOnce or ReadNoSnoop error is passed to
@@ -792,8 +841,8 @@ Register behaviour
   than the request's AW or AR handshake and no later than the first cycle
   its B is presented on ``bvalid`` (for a write) or its first R beat is
   presented on ``rvalid`` (for a read). Where in that window it is logged
-  is not specified. An error burst can wait in decode behind older bursts of
-  its ID, so its event can follow events caused later.
+  is not specified, so the event of an error burst can follow events
+  caused later.
 * An error burst is logged once, with its own code. A WLAST on a wrong beat
   of its discarded W data is not logged.
 * Each unit passes at most one event record (code, port, ID, address) to the
@@ -836,7 +885,9 @@ Counting the first access cycle of that write as cycle 0, so that
    every held line of a window whose enable, range or coherent bit changes is
    written back (WriteBack or Evict with its B). Those lines close once no
    affected port holds an AW or AR in the ingress or owes a W beat, or after
-   64 drain cycles, whichever comes first.
+   64 drain cycles, whichever comes first. From cycle 3 until the switch, a
+   WriteNoSnoop is issued on AW ahead of every WriteBack and Evict that has
+   not yet been issued, and W bursts keep AW order.
 4. When the drain has been complete for two cycles in a row, the active copy
    takes the shadow copy and ``EPOCH`` increments in one cycle. The affected
    ports take AW and AR again from the cycle after that.
@@ -858,7 +909,10 @@ and a ``DRAIN_TIMEOUT`` below 3 always aborts.
 
 An apply completes within 256 cycles of the ``APPLY`` write under full write
 traffic when every burst accepted on an affected port is at most 16 beats
-long. A longer burst adds its beats beyond 16 to that figure.
+long. A longer burst accepted just before the apply adds its own data time to
+that figure, one cycle for each beat beyond 16. A longer burst to a
+non-coherent window also adds the ACE W beats of its extra pieces, 4 cycles
+for each piece beyond the three that a 16-beat burst can have.
 
 Requests that meet
 ------------------
@@ -882,6 +936,13 @@ resource. Where it says the order is free, a test must accept either order.
        first is free.
    * - Two writes of one stream to the same bytes
      - The younger commits after the older, so the younger value stays.
+   * - Pieces of one burst
+     - They never share a byte, and the order in which they commit is free.
+   * - A full line's last commit against a coherent write to the line waiting
+       to be placed
+     - The waiting write is placed in the line without a WriteBack or a new
+       ownership request in between, unless the line is closed. A closed line
+       is written back first and then requested again.
    * - Read against a write to the same address
      - A read whose AR is accepted after the device received the write's B
        returns the written data. A read and a write in flight together return,
@@ -913,6 +974,12 @@ resource. Where it says the order is free, a test must accept either order.
        owned as usual.
    * - Two non-coherent writes to one address from one stream
      - They reach memory in stream order.
+   * - Non-coherent pieces of one burst
+     - Their WriteNoSnoops can be outstanding together, and their order at
+       memory is free.
+   * - WriteNoSnoop against a WriteBack or Evict, both waiting for AW
+     - During an apply, from cycle 3 until the switch, the WriteNoSnoop goes
+       first. Otherwise their order is free.
    * - Two non-coherent writes to one address from unordered streams
      - Each takes its own line buffer, and their order at memory is free.
    * - Coherent write against a held non-coherent line of the same address,
@@ -924,10 +991,18 @@ resource. Where it says the order is free, a test must accept either order.
        until ``DROP_STICKY`` is cleared. Unordered writes in other lines are
        unaffected.
    * - WriteNoSnoop error against younger writes
-     - As for an ownership error, for that write and everything ordered
+     - As for an ownership error, for that piece and everything ordered
        behind it.
-   * - Error burst against older bursts of the same ID
-     - Its B follows theirs.
+   * - WriteNoSnoop error against the other pieces of its burst
+     - Pieces that committed stay visible. Whether each other piece commits
+       or is dropped is free. The burst answers SLVERR.
+   * - B responses of one port
+     - In AW acceptance order, whatever the IDs, errors and the order in
+       which pieces finish.
+   * - ``bready`` held low on one port
+     - That port stops taking AWs once its B entries are all reserved. Its
+       commits, its reads, the other port, RACK, snoops and CPU traffic are
+       not affected.
    * - Apply against traffic
      - Bursts accepted before the stop complete under the old configuration.
        AW and AR taken after the resume are decoded under the new one.
