@@ -155,10 +155,10 @@ entry like any other burst.
 **B entries.** Each port has ``BQ_DEPTH`` B entries and reserves one at every
 AW handshake. The entry is freed by the handshake of that burst's B.
 ``BQ_DEPTH`` is the number of write trackers plus 8, which is 40 at full
-size. That gives an entry to every burst a port can hold in the trackers, in
-its ingress stages and in its B output register, so the entries do not hold
-back AW acceptance while ``bready`` is high. While every entry of a port is
-reserved, ``awready`` of that port is low.
+size. That gives an entry to every burst a port can hold in the trackers and
+in its ingress stages, so that with ``bready`` high the entries do not limit
+the full-line throughput pattern. While every entry of a port is reserved,
+``awready`` of that port is low.
 
 **Non-coherent admission.** Each port has at most ``NC_BURSTS_MAX``
 non-coherent bursts in flight, and ``NC_BURSTS_MAX`` is 2. A non-coherent

@@ -5,13 +5,13 @@ The bridge is a small write-back ownership cache. Device writes are cut into
 line pieces, each piece takes a tracker entry, and the pieces of one line
 share a line buffer. A line buffer asks the interconnect for Unique
 ownership as soon as it is allocated, without waiting for older writes. A
-write commits when its line is owned, its data are complete and every older
-write of its stream has committed. Committed lines are later written back
+piece commits when its line is owned, its data are complete and every piece
+of the older bursts of its stream has committed. Committed lines are later written back
 with WriteBack. Reads go out as ReadOnce or ReadNoSnoop after a hazard check
 against the line buffers.
 
-The behaviour at the ports is specified in ``interface.rst`` and the signals
-between units in ``unit_interfaces.rst``.
+The behaviour at the ports is specified in the Interface document and the
+signals between units in the Unit interfaces document.
 
 .. list-table::
    :header-rows: 1
@@ -53,12 +53,14 @@ Terms
   burst inside one line. The span of a piece is the byte range it addresses.
 * A window is one of 16 table entries mapping a range of 4 KB pages to
   enable, coherent, strict and a port mask. Enabled windows never overlap.
-* Ordering rule. A write waits for an older write of the same port when
-  either of them is strict or both carry the same AXI ID. Writes linked by
-  this rule form a stream, and the pieces of one burst are ordered by its
-  same-ID part.
-* Commit is the cycle in which a write's bytes join the visible image of its
-  line. A burst's B is sent when its last piece commits.
+* Ordering rule. A write is one burst. It waits for an older write of the
+  same port when either of them is strict or both carry the same AXI ID.
+  Writes linked by this rule form a stream. Every piece of a burst waits for
+  every piece of the older bursts of its stream, and the pieces of one burst
+  do not wait for each other.
+* Commit is the cycle in which a piece's bytes join the visible image of its
+  line. A burst's B is sent once every one of its pieces has committed or
+  been dropped.
 * The epoch counts applied configurations. Software reads it in ``STATUS``.
 
 Clock, reset and RAMs
@@ -108,19 +110,20 @@ Each port has its own copy of the ingress pipeline.
      - work
    * - AW
      - AW handshake. ``awready`` comes from flops and is high when the port
-       is not stopped, the decode stage will be free and the owed-beat check
-       passes for the AW on the bus (owed beats plus AWLEN+1 at most 16, or
-       nothing owed). A port therefore takes at most one AW every two
-       cycles.
+       is not stopped, the decode stage will be free, a B entry is free and
+       the owed-beat check passes for the AW on the bus (owed beats plus
+       AWLEN+1 at most 16, or nothing owed). A port therefore takes at most
+       one AW every two cycles. The handshake reserves the tail B entry.
    * - D
      - Window decode against the 16 active windows in parallel, end-address
        check against the same window, burst checks. The result is registered
-       with the burst. A burst to a non-coherent window waits
-       here under the piece limit (see Non-coherent writes).
+       with the burst, and the B entry is loaded with the burst's piece
+       count. A burst to a non-coherent window waits here under the
+       admission limit (see Non-coherent writes).
    * - P
      - Piece split. One ``piece_t`` per cycle in burst order, offered to
-       allocation. Error bursts make no pieces and go straight to the B
-       side.
+       allocation, each carrying its burst's B entry index. Error bursts
+       make no pieces.
    * - W
      - W beats enter a 16-beat buffer per port, whether or not their AW has
        arrived. The stager reads the buffer in AW order, counts beats by
@@ -128,8 +131,8 @@ Each port has its own copy of the ingress pipeline.
        128-bit line words. A word leaves at a line-word boundary or at the
        end of a piece.
    * - B
-     - Per-port B queue of 4. Error bursts are answered from the ingress
-       after every older burst of their ID on the port.
+     - Per-port B queue of ``BQ_DEPTH`` entries in AW order, and the B
+       output register.
 
 The port keeps two counts: owed beats (AW accepted, beat not yet taken) for
 the AW check, and placed-ahead beats (piece placed, data not yet written) for
@@ -139,11 +142,35 @@ offered when nothing of the port waits for data. This keeps a device that
 stops sending data from holding more than two or three line buffers, so the
 other port keeps running.
 
-An error burst has no tracker entry, so per-ID B order needs its own
-mechanism. The port counts, per AXI ID, the normal bursts that have left
-decode and not yet had their B. An error burst leaves decode only when its
-ID's count is zero, and because the decode stage holds one burst, the port
-takes no AW meanwhile. Error bursts are rare, so the stall costs little.
+**B queue.** Each port keeps ``BQ_DEPTH`` B entries as a ring in AW
+acceptance order. ``BQ_DEPTH`` is ``NUM_TRK`` + 8, which is 40 at full
+size. That is one entry for every burst that can hold a tracker entry, and 8
+more for the decode stage, the four-entry burst FIFO, the B output register
+and bursts that have finished behind an older one. With fewer, the queue
+would stop AW on the throughput pattern while ``bready`` is high. The tail entry is reserved at the AW handshake, and a
+count of reserved entries against ``BQ_DEPTH`` feeds ``awready``, so every
+burst, error bursts and disabled-port bursts included, owns its entry before
+it reaches decode.
+
+An entry holds the AXI ID, the count of the burst's live pieces, an error
+flag and the response. The decode stage loads the count with the burst's
+piece count, so a piece can never retire against an entry that has not yet
+counted it. Every retire of a piece, commit or drop, reports its entry index
+and an error bit (``piece_retire_t``) to its port. The port takes at most one
+report per cycle, because the tracker retires at most one entry per port per
+cycle. The report decrements the count and ORs the error bit, which is set
+for a dropped piece and for a piece of a burst with a WLAST error. An error
+burst has no pieces. Its entry holds the decode response and is complete
+when the W path has consumed its last beat.
+
+Only the head entry can leave, and it is eligible once its count is zero
+(for an error burst, once its beats are consumed). It then loads the B
+output register with OKAY, SLVERR when the error flag is set, or the decode
+response. The entry is freed at the B handshake. Because Bs leave in AW
+order, a burst of one ID can wait for an older burst of another ID, which
+the device sees only as a later B. Nothing upstream of the queue ever waits
+for it, so ``bready`` held low stops AW acceptance once the entries run out
+and nothing else.
 
 The WLAST check compares WLAST with the beat count on every beat. A mismatch
 marks the burst, and ``burst_err`` travels on the last word so that the
@@ -202,11 +229,19 @@ Write ordering tracker
 
 The tracker has 32 entries. An entry holds port, ID, strict, coherent,
 line, span, the strobes received so far, data complete, poisoned, burst
-error, last piece and a RACK-hold bit. Ordering lives in a 32 x 32
-dependency matrix. At placement the new row is set to the live entries of
-the same port that carry the same ID, and to all live entries of the port
-that are strict, or to all of them when the new piece is strict. An empty row
-marks the stream head.
+error, its burst's B entry index and a RACK-hold bit. Ordering lives in a
+32 x 32 dependency matrix. At placement the new row is set to the live
+entries of the same port that carry the same ID, and to all live entries of
+the port that are strict, or to all of them when the new piece is strict.
+Entries of the piece's own burst, found by port and B entry index, are left
+out, so the pieces of one burst never wait for each other. An empty row
+marks a piece whose older bursts have all committed.
+
+Pieces of a port are placed in burst order, so every piece of an older burst
+is placed before any piece of a younger one. The row of a piece therefore
+holds every live piece of the older bursts of its stream. A piece of an
+older burst that has already retired either committed or was dropped, and a
+drop marks the stream, so the younger piece is placed poisoned.
 
 .. list-table::
    :header-rows: 1
@@ -222,8 +257,8 @@ marks the stream head.
    * - retire
      - per port, one entry whose data are complete, whose row is empty and
        which is either poisoned or in a line with ``lb_trk_commit_ok_q``
-       high. A last piece also needs B credit. The retire clears the entry's
-       column
+       high, in round-robin order. The retire clears the entry's column and
+       reports the B entry index and an error bit to the port's B queue
    * - line error
      - every live entry of the line is poisoned
    * - poison spread
@@ -250,11 +285,25 @@ B instead would let a flag already waiting at the port through.
 
 **RACK hold.** In the first cycle a line reads as owned, every entry of the
 line that is ready (not poisoned, row empty, data complete) sets its hold bit.
-RACK waits while any hold bit of the line is set. Those entries commit within
-16 cycles at two retires per cycle, unless a last piece waits for B credit
-while its device holds BREADY low, so no snoop can reach the line between the
-response and the commit of a stream head. Entries that become ready later do
-not hold RACK.
+RACK waits while any hold bit of the line is set, so no snoop can reach the
+line between the response and the commit of a stream head. Entries that
+become ready later do not hold RACK. No device signal enters the retire
+condition, so the hold ends without help from the device ports.
+
+The interface bounds RACK by ``RACK_BOUND`` (48 cycles) after the last R
+beat when no AC handshake falls in between. We reach it as follows, and the
+terms are estimates until the RACK bound assertion has run on the random
+tests:
+
+* the owned pulse comes one cycle after the last fill beat
+* a port retires one eligible entry per cycle in round-robin order, and at
+  most 32 entries are eligible, so every held entry retires within 32 cycles
+* the RACK queue and the ``ace_rack`` flop add 2 cycles
+* RACKs queued ahead leave one per cycle, at the rate at which their last
+  beats arrived, so the queue adds no more than the wait of its head.
+
+That comes to about 36 cycles. Without an AC handshake nothing freezes
+commits or locks a line, and a snoop adds its lock time to the wait.
 
 Two-slot line storage
 ---------------------
@@ -360,18 +409,22 @@ stream.
 Drop
 ----
 
-A write is dropped when its line's ReadUnique or MakeUnique fails, or when
-its own WriteNoSnoop fails. Everything ordered behind it is dropped too
-(poison spread), and so is every other write live in the same line. Dropped
-writes release their entries and answer SLVERR. The line is freed, the error
-is logged and ``IRQ_STATUS.DROP`` is set.
+A piece is dropped when its line's ReadUnique or MakeUnique fails, or when
+its own WriteNoSnoop fails. Every live entry of the failed line is poisoned,
+and poison spreads along the rows to everything ordered behind. Pieces of the
+same burst are not in each other's rows, so a sibling in another line is not
+poisoned by spread. A sibling that is already placed commits as usual, and
+one placed after the stream's mark is set is placed poisoned. Either way the
+burst's B entry has collected the error bit and the burst answers SLVERR.
+Dropped pieces release their entries, the line is freed, the error is logged
+and ``IRQ_STATUS.DROP`` is set.
 
 Eviction
 --------
 
 An owned line whose 64 bytes have all been written by committed writes,
-with nothing pending, queues its WriteBack request at once. Any other owned
-line closes when:
+with nothing pending, queues its WriteBack request when its last live write
+retires, unless it is held back (below). Any other owned line closes when:
 
 * it has had no placement and no commit for ``EVICT.IDLE_CYCLES`` cycles in
   the owned state (0 disables this). The counter restarts one cycle after
@@ -395,6 +448,22 @@ the read found it, and goes to closing when it becomes owned. Closing it only
 once all its writes had committed would let rotating merges keep the read
 waiting forever.
 
+**Hold-back of a full line.** The allocation stage registers a per-line mask
+of lines that a coherent piece offered by either port hits and waits on,
+because its span overlaps uncommitted bytes. A full line whose last live
+write retires while its bit is set, and which has none of the close reasons
+above, stays owned instead of queuing its WriteBack. The waiting piece merges
+after the commit, and the full-line check runs again when the line's last
+live write next retires. Writing the line back and taking it again would
+cost a WriteBack and an ownership round trip, about 90 cycles, which an
+apply cannot afford.
+
+A closed line is never held back. A read or drain that closed it waits for
+the WriteBack, and the piece waits for the line, so a hold-back there would
+never end. The close reasons are checked in the retire cycle, and a close
+that arrives while a line is held back queues its WriteBack at once when
+nothing is live in it.
+
 Non-coherent writes
 -------------------
 
@@ -403,19 +472,31 @@ is empty and its data are complete it issues WriteNoSnoop with its own
 strobes from the pending image, and it commits at the OKAY response. An
 error response drops it and everything behind it, as for an ownership error.
 
-Ordered non-coherent writes go out one round trip at a time. To keep the
-drain within budget, the ingress decode stage of each port holds a burst to
-a non-coherent window while the port's non-coherent pieces in flight, plus
-the burst's own pieces, would exceed 4. A burst of more than 4 pieces
-leaves decode only when none are in flight. The count rises by the burst's
-pieces when it leaves decode and falls by one on each non-coherent retire
-from the tracker (``trk_ing_nc_retire_s0``), whether the piece committed or
-was dropped. The held burst has already had its AW handshake, and because
-the decode stage holds one burst, ``awready`` stays low while it waits.
+The pieces of one burst are not in each other's rows, so each issues its
+WriteNoSnoop as soon as its own data are complete and the older bursts of its
+stream have committed. A burst costs its data time plus one round trip,
+about 51 cycles: the AW, 4 W beats, the B latency of 40 and 6 cycles from the
+B to the next AW of the stream (WACK, commit flag, retire, row clear, write
+queue, AW register). Each further piece of the burst adds its 4 W beats.
+Bursts of one ordered stream stay serial, because a piece's row clears only
+when every piece of the older bursts has retired, and a WriteNoSnoop piece
+retires only after its B. Two bursts of a stream therefore never overlap on
+the ACE port.
+
+**Admission limit.** Each port admits at most ``NC_BURSTS_MAX`` (2)
+non-coherent bursts, counting the one in its decode stage. The port keeps a
+count of its non-coherent bursts past decode. The count rises when such a
+burst leaves decode and falls when its B entry's live count reaches zero,
+whether its pieces committed or were dropped. A non-coherent burst in decode
+leaves only while the count is below ``NC_BURSTS_MAX`` - 1. The held burst has
+already had its AW handshake, and because the decode stage holds one burst,
+``awready`` stays low while it waits. A held burst has no pieces in the
+tracker yet, and while it is held no further burst of the port is accepted.
 
 The limit covers relaxed streams too, because 16 same-ID bursts are as
-serial as a strict stream. It does not reduce throughput, since an ordered
-stream has one WriteNoSnoop in flight anyway.
+serial as a strict stream. It is counted per port, which is exact and cheap,
+and it caps non-coherent write bandwidth at one burst per round trip and
+port, which has no target. The value comes from the apply budget below.
 
 Snoop responder
 ---------------
@@ -573,21 +654,27 @@ ACE request and writeback engine
   answered with an error, or a line with ``lb_ace_rack_ok_s0`` high.
   ``ace_rack`` is a flop, so RACK comes at the earliest two cycles after
   the last R beat.
-* **AW and W.** One queue takes WriteBack, Evict and WriteNoSnoop requests
-  in the order their lines asked, with no separate drain priority. A request
-  is taken only into an empty AW output register, never in the cycle the
-  register empties, so ``ace_awready`` does not reach
-  the line buffer's state logic and at most one AW leaves every two cycles,
-  which is ample for line writes of four W beats. A request taken in cycle t
-  has ``ace_awvalid`` high from t+1, and the line counts as issued from
-  cycle t on. A request waits while ``rdp_ace_wr_hold_s0`` is high and while its
-  line has a transaction open. Data are read from the line RAM into a W
-  output FIFO of two lines, with room reserved before each read. A W beat is
-  offered as soon as it is in the FIFO and does not wait for the AW
-  handshake, because the interconnect may hold AWREADY until it sees WVALID.
-  The line's W job is queued in the cycle its AW register is loaded, so W
-  bursts follow AW order. Back-to-back WriteBacks leave no idle W cycle, and
-  a stalled W channel never holds the RAM read port.
+* **AW and W.** WriteBack and Evict requests wait in one queue and
+  WriteNoSnoop requests in another, each in the order their lines asked.
+  Outside a drain the older request of the two heads goes first. During a
+  drain (``reg_ace_drain_q``) a waiting WriteNoSnoop goes first, so a chain
+  of round trips never queues behind the WriteBacks of closed lines. A
+  request is taken only into an empty AW output register, never in the cycle
+  the register empties, so ``ace_awready`` does not reach the line buffer's
+  state logic and at most one AW leaves every two cycles, which is ample for
+  line writes of four W beats. A request taken in cycle t has
+  ``ace_awvalid`` high from t+1, and the line counts as issued from cycle t
+  on. A request waits while ``rdp_ace_wr_hold_s0`` is high and while its line
+  has a transaction open. Data are read from the line RAM into a W output
+  FIFO of two lines, with room reserved before each read. A W beat is offered
+  as soon as it is in the FIFO and does not wait for the AW handshake,
+  because the interconnect may hold AWREADY until it sees WVALID. The line's
+  W job is queued in a four-entry job FIFO in the cycle its AW register is
+  loaded, so W bursts follow AW order. Back-to-back WriteBacks leave no idle
+  W cycle, and a stalled W channel never holds the RAM read port. The drain
+  priority acts on AW only, so a WriteNoSnoop still finds the W jobs of
+  WriteBacks issued before it, at most four of them (16 beats), ahead of its
+  own beats.
 * **B and WACK.** ``ace_bready`` is always high. Each B is routed by its line
   index, and WACK follows one cycle later.
 
@@ -620,7 +707,8 @@ decoded in the first ordinary cycle like any other.
    * - quiesce
      - ``reg_ing_quiesce_q`` stops AW and AR on affected ports.
    * - drain
-     - ``reg_ace_drain_q`` gives ownership requests priority over reads.
+     - ``reg_ace_drain_q`` gives ownership requests priority over reads and
+       WriteNoSnoop priority over WriteBack and Evict.
        ``reg_lb_close_windows_q`` closes every held line of a changing window
        (a mask test on the window index each line records) once every
        affected port is idle in the ingress, or after 64 drain cycles. The
@@ -654,7 +742,8 @@ work clears that state in the same cycle:
 * an abort clears the drain counter, the quiesce and close masks and the
   drain priority, and leaves the active copy and the epoch as they were
 * a drop clears the entry's pending span, its column and its RACK-hold bit,
-  and the line frees when its last entry goes
+  reports to its burst's B entry like a commit with the error bit set, and
+  the line frees when its last entry goes
 * a snoop that cancels an eviction withdraws the request from the output
   register and clears the dirty bit and written mask of the line. When the
   snoop lock ends the line is freed, or requested again if it still holds
@@ -675,13 +764,14 @@ Errors
    * - case
      - effect
    * - decode, burst or disabled-port error
-     - no side effect, AWLEN+1 beats consumed, B after older bursts of the ID
+     - no side effect, AWLEN+1 beats consumed, B in AW order once they are
    * - WLAST on the wrong beat
      - beats counted by AWLEN and written as received, SLVERR
    * - ReadUnique or MakeUnique error
      - the line's writes and everything behind them dropped, streams marked
    * - WriteNoSnoop error
-     - that write and everything behind it dropped, stream marked
+     - that piece and everything ordered behind it dropped, stream marked,
+       burst answers SLVERR
    * - WriteBack error
      - logged as data loss, line freed
    * - ReadOnce or ReadNoSnoop error
@@ -809,13 +899,20 @@ without a second AR register and the engine takes one AR per cycle anyway.
 cycles, which delays WriteBack reads by at most 4 cycles per snoop.
 
 **Apply under full write traffic.** The apply ends at the switch after the
-last drain event. Three chains overlap.
+last drain event, and the target is 256 cycles from the ``APPLY`` write. We
+take the longest of three chains. Every term below is an estimate from the
+L2 model's 40-cycle latencies and the pipeline depths above. None has been
+measured yet. ``apply_bound_random`` prints the time of every apply in
+``make test``, and the measured chains replace these figures once it runs.
+
+Chain A is coherent traffic into a changing window, ending with the
+youngest line.
 
 .. list-table::
    :header-rows: 1
    :widths: 70 15
 
-   * - term
+   * - term, chain A
      - cycles
    * - stop ports after the ``APPLY`` write
      - 2
@@ -827,45 +924,75 @@ last drain event. Three chains overlap.
      - 44
    * - commit
      - 4
-   * - its WriteBack W beats and B (``L_B`` taken as 40 here)
+   * - its WriteBack W beats and B (``L_B`` taken as 40)
      - 44
    * - switch and resume
      - 2
-   * - chain A, youngest line
+   * - total
      - 156
-   * - chain B, 32 held lines changing coherence: 2 + 64 close delay + 128 W
-       beats + 40 + 2
-     - 236
-   * - chain C, 4 ordered WriteNoSnoop round trips of 40: 2 + 16 + 160 + 2
-     - 180
 
-The worst chain, 236 cycles, is within 256. Chain B counts the full close
-delay, although the close usually comes earlier, when the last piece of the
-affected ports is placed. The figure assumes every burst
-accepted on an affected port is at most 16 beats. A longer burst, accepted
-only when the port owed nothing, adds its beats beyond 16 to chain A, so the
-bound holds up to 116 beats and a 256-beat burst can take about 400 cycles.
-Without the limit of 4 non-coherent pieces, 16 serial round trips would take
-640 cycles.
+Chain A relies on the hold-back of full lines. Without it, a full line
+whose younger write waits to be placed is written back and taken again,
+which adds about 90 cycles.
 
-Chain C is optimistic, and ``apply_bound_random`` exceeds the bound under
-the target's conditions (README, known issue 1) for these reasons:
+Chain B is 32 held lines changing coherence: 2 for the stop, 64 of close
+delay, 128 W beats, 40 for the last B and 2 for the switch, 236 in all. The
+close usually comes earlier, when the last piece of the affected ports is
+placed.
 
-* An ordered WriteNoSnoop round trip takes 51 cycles, not 40. The AW is
-  followed by 4 W beats, the B arrives 40 cycles after the last one, and the
-  next AW of the stream leaves 6 cycles after the B (WACK, commit flag,
-  retire, row clear, write queue and AW register).
-* The burst held in the decode stage has already had its AW handshake, so
-  its pieces join the chain after the 4 in flight.
-* A non-coherent burst of more than 4 pieces costs one round trip per line
-  (about 6 cycles per beat) rather than the one cycle per beat beyond 16
-  that the interface allows, so a 64-beat burst takes about 400 cycles on
-  its own.
-* A coherent write ordered behind non-coherent writes of its stream commits
-  only at the end of their chain, and its WriteBack and B (about 45 cycles)
-  come after that.
+Chain C is an ordered chain through non-coherent bursts. A coherent head A
+takes its line and loses it to a snoop once, two non-coherent bursts N1 and
+N2 follow, and a coherent write C in a changing window comes last, so its
+line is written back after it commits. Every burst is at most 16 beats, so a
+non-coherent burst has at most three pieces and two extra pieces of W beats.
 
-These chains follow from the rule that a non-coherent write issues only
-after every older write of its stream has committed and from the limit of 4
-pieces. Within those rules the RTL cannot shorten them by more than a few
-cycles per round trip.
+.. list-table::
+   :header-rows: 1
+   :widths: 70 15
+
+   * - term, chain C
+     - cycles
+   * - stop ports after the ``APPLY`` write
+     - 2
+   * - ownership and fill of A
+     - 44
+   * - one re-request of A after a snoop
+     - 44
+   * - round trip of N1, 51, plus 4 W beats for each of 2 extra pieces
+     - 59
+   * - round trip of N2, the same
+     - 59
+   * - commit of C, its WriteBack W beats and B
+     - 46
+   * - switch and resume
+     - 2
+   * - total
+     - 256
+
+The sum reaches the target exactly, and it is pessimistic. With
+``NC_BURSTS_MAX`` at 2 and the held burst counted, N2 is held in decode
+while N1 is in flight, and the port accepts nothing behind N2 until N1 has
+retired. C can only have been accepted before the stop if it is older than
+N2 (A, N1, C, N2), and then its WriteBack runs beside the round trip of N2,
+which gives about 212 cycles. A limit of 3 would allow a third round trip
+and about 315 cycles, so 2 is the largest value that fits.
+
+A burst longer than 16 beats is accepted only when the port owes no beats.
+Accepted just before the apply, it adds its data time beyond 16 beats. For
+a non-coherent burst, the W beats of its pieces beyond the third add 4
+cycles each, since the pieces issue together but share the W channel. The
+interface states this allowance beside the 256-cycle figure.
+
+Three effects are not in the chains, and the measured apply times have to
+show how much they cost:
+
+* The drain priority acts on AW. A WriteNoSnoop can still find up to four
+  WriteBack W jobs (16 beats) queued ahead of its own beats, which adds up
+  to 16 cycles to a round trip while closed lines are being written back.
+  In chain C this meets at most the first round trip, giving about 228
+  cycles for the ordering that can occur and 272 for the pessimistic sum.
+* Writes of the unaffected port keep running and share the ACE AW and W
+  channels with the drain.
+* A WriteNoSnoop piece that gets a line freed by a WriteBack goes ahead of
+  the remaining WriteBacks on W, which lengthens chain B by 4 cycles for
+  each such piece.
