@@ -9,7 +9,8 @@ plan. Rows R2 come from the second pass, after drop, eviction and the snoop
 rules had changed. Rows R3 come from the third pass, after the snoop lookup
 was registered for timing and the error log was made exact, and from the
 tests that pass added. Rows R4 come from the release reading of the RTL and
-the layout runs.
+the layout runs. Rows R5, for the revisions after release 1.0, have their
+own section below.
 
 Every covering test named here is in the regression list. The status column
 gives the result of the last ``make test`` run. A test that fails there is
@@ -184,7 +185,8 @@ listed with its reason in the README's known issues.
      - major
      - The ingress decode stage holds a non-coherent burst while it would
        bring the port above 4 non-coherent pieces in flight, unless none are
-       in flight. That bounds the chain at 180 cycles.
+       in flight. That bounds the chain at 180 cycles. R5-1 replaces this
+       limit.
      - ``overlap_reject`` and ``apply_time``, and tracker bench ``random``,
        which checks the non-coherent retire signal that ends a piece's count
      - passes
@@ -239,7 +241,8 @@ listed with its reason in the README's known issues.
      - The lines of changing windows close once the affected ports are idle,
        or after 64 drain cycles. That brings coherent traffic within the
        bound. The non-coherent chain stays open, because shortening it
-       changes a stated rule. Listed in the README's known issues.
+       changes a stated rule. Listed in the README's known issues. R5-1 and
+       R5-7 change the rule.
      - ``apply_bound_random``
      - fails
    * - R4-1
@@ -278,3 +281,136 @@ listed with its reason in the README's known issues.
        access.
      - ``first_cycle_after_reset``, ``reset_mid_apply``, APB port checker
      - passes
+
+Review of the revisions after release 1.0
+-----------------------------------------
+
+Release 1.0 missed the apply target and left a device that holds BREADY low
+able to stop the other port, and its layout never routed. Four revisions
+answer that: per-burst ordering of non-coherent writes with an admission
+limit, B entries reserved at AW acceptance, the hold-back of a full line
+that a waiting write targets, and port timing against the clock tree's
+insertion delay. Rows R5-1 to R5-4 come from the release RTL, its known
+issues and its layout runs. Rows R5-5 to R5-9 come from working cases
+through the revised plan before any of it was built. None of the covering
+tests has run on the revised RTL yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 26 18 12
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+     - status
+   * - R5-1
+     - Every ``apply_bound_random`` seed ran 293 to 453 cycles. Ordered
+       non-coherent pieces went out one WriteNoSnoop round trip of about
+       51 cycles at a time, the burst held in decode added to the four
+       pieces in flight, and a 64-beat non-coherent burst alone took about
+       400 cycles.
+     - critical (target missed)
+     - The pieces of one non-coherent burst issue together, and only the
+       bursts of an ordered stream are serial. A port admits at most
+       ``NC_BURSTS_MAX`` (2) non-coherent bursts, the one held in decode
+       included, a value taken from the whole chain of the apply budget.
+       The allowance for a long burst counts the W beats of its extra
+       pieces.
+     - ``apply_bound_random`` on 8 seeds in ``make test`` and seeds 1 to
+       100 in ``make soak``, and ``nc_long_burst_apply``
+     - not yet run
+   * - R5-2
+     - The last piece of a burst committed only with room in the B queue
+       of 4. Device 0 holds BREADY low. A line it has just taken holds
+       writes that were ready at ownership, so its RACK waits on BREADY and
+       the interconnect cannot snoop the line. A CPU load of the line hangs
+       while BREADY stays low, and in-order RACK stops the reads of both
+       ports.
+     - critical
+     - Each burst reserves its B entry at the AW handshake, and a port has
+       ``BQ_DEPTH`` of them. No device signal enters the commit condition,
+       and RACK follows the last R beat within ``RACK_BOUND``.
+     - ``bready_low_isolation``, ``bready_low_reset``, and the checker
+       assertion on ``RACK_BOUND``
+     - not yet run
+   * - R5-3
+     - A full line was written back as soon as its write committed, while
+       a younger write to the same bytes waited to be placed. The line was
+       then taken again, about 90 cycles, and an apply ran long with
+       coherent traffic alone.
+     - major
+     - A full line on which a coherent piece waits stays owned until the
+       piece has merged, unless the line is closed.
+     - ``full_line_waiting_write_apply``
+     - not yet run
+   * - R5-4
+     - Every data input had a minimum delay of 0 against the ideal clock at
+       the port, while its capturing flops sit 2 to 3 ns down the clock
+       tree. Hold repair added 2 to 3 ns on every input, the slow corner
+       then failed setup, and three layout attempts did not route.
+     - major (sign-off)
+     - Ports are timed against a virtual clock whose source latency is the
+       tree's insertion delay. The port delays stay at 30% of the period
+       and 0.
+     - ``make pnr``
+     - not yet run
+   * - R5-5
+     - Relaxed non-coherent burst X issues its pieces x1 and x2 together.
+       The B of x2 returns first, and x2 is the last piece, so the device
+       gets OKAY while x1 is still in flight. A flag on another ID lands
+       and a CPU reads stale data. With an error on x1 the burst even
+       answers OKAY.
+     - critical
+     - The B entry counts the burst's live pieces and ORs their errors. The
+       B becomes eligible only when every piece has committed or been
+       dropped.
+     - ``nc_piece_b_reverse``, ``nc_wns_err_first_piece``, and the checker
+       assertion that no device B leaves while a piece of its burst is live
+     - not yet run
+   * - R5-6
+     - Burst A fills line L and commits. Burst P of the same port, another
+       ID and the same bytes waits in allocation. A read of L from port 1
+       closes L. The WriteBack waits for P, P waits for the line and the
+       read waits for the WriteBack, so port 0 and the read hang, and an
+       apply that closes L aborts.
+     - critical
+     - The hold-back applies only while the line has no close reason. A
+       closed line is never held back.
+     - ``full_line_waiting_write_read``
+     - not yet run
+   * - R5-7
+     - Window Wc flips to non-coherent with 26 held lines of port 0 in it.
+       Their WriteBacks fill the AW and W queue, and the strict chain A
+       (Wc), N1, N2 (non-coherent), C (Wc) ends at about 267 cycles even
+       with two bursts admitted.
+     - major
+     - During a drain a WriteNoSnoop goes ahead of WriteBack and Evict on
+       AW, and W keeps AW order. The admission limit is sized from the
+       whole chain: stop, coherent head ownership, one re-request, the
+       round trips with 4 W beats per extra piece, the tail WriteBack and
+       the switch.
+     - ``apply_nc_chain_flip``
+     - not yet run
+   * - R5-8
+     - The revised plan ended a stream's drop mark when the device took the
+       first error B. With B entries reserved at acceptance, a strict flag
+       waits for an entry, gets it when the error B is taken, and commits
+       although its data were dropped.
+     - critical (plan text)
+     - The mark stays until software clears it through ``DROP_STICKY``, as
+       in release 1.0.
+     - ``drop_flag_after_error_b``
+     - not yet run
+   * - R5-9
+     - A virtual port clock with the smallest insertion delay for hold and
+       the largest for setup is optimistic on every output, where the
+       virtual clock captures. One figure also cannot describe both
+       corners.
+     - major (sign-off)
+     - The virtual clock carries an early and a late source latency, so
+       each check takes the pessimistic edge, with the figures of the
+       corner being checked and their source stated in the SDC.
+     - ``make pnr``
+     - not yet run
