@@ -162,11 +162,11 @@ the full-line throughput pattern. While every entry of a port is reserved,
 
 **Non-coherent admission.** Each port has at most ``NC_BURSTS_MAX``
 non-coherent bursts in flight, and ``NC_BURSTS_MAX`` is 2. A non-coherent
-burst is in flight from the cycle it enters the decode stage until every one
-of its pieces has committed or been dropped. The burst in the decode stage
-counts, so a burst to a non-coherent window is held in decode while the port
-has ``NC_BURSTS_MAX`` - 1 other non-coherent bursts in flight. The held burst
-has completed its AW handshake, and its W beats are taken as usual.
+burst is in flight from its AW handshake until every one of its pieces has
+committed or been dropped. The burst in the decode stage counts, so a burst
+to a non-coherent window is held in decode while the port has
+``NC_BURSTS_MAX`` - 1 other non-coherent bursts in flight. The held burst has
+completed its AW handshake, and its W beats are taken as usual.
 
 **W beats.** The beat count of every burst is AWLEN+1, taken from the AW and
 never from WLAST. W beats that arrive before their AW wait in a per-port
@@ -181,10 +181,9 @@ its data are written as received and it answers SLVERR. A WLAST on a beat of
 an earlier burst does not end that burst, and the next burst starts on the
 beat after beat AWLEN+1.
 
-**Commit order.** Every piece of a burst commits only after every piece of
-every older burst of its stream has committed. The order in which the pieces
-of one burst commit is free. Bursts of different streams commit in any
-order.
+**Commit order.** A piece commits only after all pieces of the older bursts
+of its stream have committed. The order in which the pieces of one burst
+commit is free, and bursts of different streams commit in any order.
 
 **B responses.**
 
@@ -206,14 +205,13 @@ order.
   ports and writes of the other port go on as usual.
 
 **Drop.** A piece is dropped when the ReadUnique or MakeUnique of its line
-gets an error response, which drops every piece waiting in that line, or
-when its own WriteNoSnoop gets an error response. A dropped piece never
-becomes visible. Every piece of every younger burst ordered behind it is
-dropped too, directly or through other dropped pieces. The other pieces of the
-dropped piece's own burst are not ordered behind it. Those that committed
-stay visible, and whether one that has not yet committed commits or is
-dropped is free. The burst answers SLVERR, and the drop sets
-``IRQ_STATUS.DROP``.
+gets an error response, which drops all live pieces in that line, or when
+its own WriteNoSnoop gets an error response. A dropped piece never becomes
+visible. The pieces of younger bursts ordered behind it are dropped too,
+directly or through other dropped pieces. The other pieces of its own burst
+are not ordered behind it. Those that committed stay visible, and whether
+one that has not yet committed commits or is dropped is free. The burst
+answers SLVERR, and the drop sets ``IRQ_STATUS.DROP``.
 
 **Sticky drop.** Every dropped piece also marks its stream on its port. A
 strict write marks the whole port and any other write its AXI ID. A strict
@@ -229,8 +227,8 @@ accepted before or after that B.
 **Non-coherent windows.** Every piece of a burst to a non-coherent window is
 written to memory with its own WriteNoSnoop, carrying the strobes of its
 written bytes, and commits at the OKAY response. A piece issues its
-WriteNoSnoop once its data are complete and every piece of every older burst
-of its stream has committed. The pieces of one burst do not wait for each
+WriteNoSnoop once its data are complete and all pieces of the older bursts
+of its stream have committed. The pieces of one burst do not wait for each
 other, so they can be outstanding on ACE together and reach memory in any
 order. They never share a byte. A WriteNoSnoop piece commits only at its B,
 so no WriteNoSnoop of a burst is issued before every WriteNoSnoop of the
@@ -570,8 +568,8 @@ R, RACK and WACK
   transactions' last beats were received, at the earliest two cycles after
   the handshake of the last beat. An R beat with an unknown ID gets no RACK.
 * RACK for a ReadUnique or MakeUnique waits while any piece of the line that
-  was ready (not dropped, every piece of the older bursts of its stream
-  committed, data complete) in the first cycle the line read as owned has
+  was ready (not dropped, the older bursts of its stream committed, data
+  complete) in the first cycle the line read as owned has
   not yet committed. Later RACKs queue behind it. An ownership request
   answered with an error does not wait.
 * ``RACK_BOUND`` is 48 cycles. The RACK of a ReadUnique or MakeUnique is
@@ -885,9 +883,9 @@ Counting the first access cycle of that write as cycle 0, so that
    every held line of a window whose enable, range or coherent bit changes is
    written back (WriteBack or Evict with its B). Those lines close once no
    affected port holds an AW or AR in the ingress or owes a W beat, or after
-   64 drain cycles, whichever comes first. From cycle 3 until the switch, a
-   WriteNoSnoop is issued on AW ahead of every WriteBack and Evict that has
-   not yet been issued, and W bursts keep AW order.
+   64 drain cycles, whichever comes first. From cycle 3 until the switch or
+   the abort, a waiting WriteNoSnoop is issued on AW ahead of any WriteBack
+   or Evict that has not yet been issued, and W bursts keep AW order.
 4. When the drain has been complete for two cycles in a row, the active copy
    takes the shadow copy and ``EPOCH`` increments in one cycle. The affected
    ports take AW and AR again from the cycle after that.

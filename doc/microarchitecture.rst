@@ -143,10 +143,10 @@ stops sending data from holding more than two or three line buffers, so the
 other port keeps running.
 
 **B queue.** Each port keeps ``BQ_DEPTH`` B entries as a ring in AW
-acceptance order. ``BQ_DEPTH`` is ``NUM_TRK`` + 8, which is 40 at full
-size. That is one entry for every burst that can hold a tracker entry, and 8
-more for the decode stage, the four-entry burst FIFO, the B output register
-and bursts that have finished behind an older one. With fewer, the queue
+acceptance order. The depth, ``NUM_TRK`` + 8, gives one entry to every burst
+that can hold a tracker entry, and 8 more to the decode stage, the
+four-entry burst FIFO, the B output register and bursts that have finished
+behind an older one. With fewer, the queue
 would stop AW on the throughput pattern while ``bready`` is high. The tail entry is reserved at the AW handshake, and a
 count of reserved entries against ``BQ_DEPTH`` feeds ``awready``, so every
 burst, error bursts and disabled-port bursts included, owns its entry before
@@ -290,8 +290,8 @@ line between the response and the commit of a stream head. Entries that
 become ready later do not hold RACK. No device signal enters the retire
 condition, so the hold ends without help from the device ports.
 
-The interface bounds RACK by ``RACK_BOUND`` (48 cycles) after the last R
-beat when no AC handshake falls in between. We reach it as follows, and the
+The interface bounds RACK by ``RACK_BOUND`` after the last R beat when no AC
+handshake falls in between. We reach it as follows, and the
 terms are estimates until the RACK bound assertion has run on the random
 tests:
 
@@ -483,7 +483,7 @@ when every piece of the older bursts has retired, and a WriteNoSnoop piece
 retires only after its B. Two bursts of a stream therefore never overlap on
 the ACE port.
 
-**Admission limit.** Each port admits at most ``NC_BURSTS_MAX`` (2)
+**Admission limit.** Each port admits at most ``NC_BURSTS_MAX``
 non-coherent bursts, counting the one in its decode stage. The port keeps a
 count of its non-coherent bursts past decode. The count rises when such a
 burst leaves decode and falls when its B entry's live count reaches zero,
@@ -902,8 +902,8 @@ cycles, which delays WriteBack reads by at most 4 cycles per snoop.
 last drain event, and the target is 256 cycles from the ``APPLY`` write. We
 take the longest of three chains. Every term below is an estimate from the
 L2 model's 40-cycle latencies and the pipeline depths above. None has been
-measured yet. ``apply_bound_random`` prints the time of every apply in
-``make test``, and the measured chains replace these figures once it runs.
+measured yet. ``apply_bound_random`` prints its apply times in ``make test``,
+and the measured chains replace these figures once it runs.
 
 Chain A is coherent traffic into a changing window, ending with the
 youngest line.
