@@ -126,8 +126,7 @@ listed with its reason in the README's known issues.
      - RACK waits until every write that was ready when the line became
        owned has committed.
      - tracker bench ``dr10``, ``make_unique_snooped``, ``flag_poll``,
-       ``b_queue_rack_hold`` (RACK held while the ready writes lack B
-       credit), and the snoop checker assertion ``rack_hold_never_snooped_a``
+       ``b_queue_rack_hold``, and the snoop checker assertion ``rack_hold_never_snooped_a``
      - passes
    * - DR-11
      - Software writes a shadow window during a drain. The switch loads the
