@@ -244,7 +244,8 @@ once, with one exception. If a coherent write to that line is waiting to be
 placed when the line's last write commits (its bytes overlapped a write that
 had not yet committed) and the line is not closed, the write is placed in the
 line after the commit, and the line is not written back or requested again
-in between. A line closes when:
+in between. A write that first reaches placement in the cycle of that commit
+may or may not hold the line. A line closes when:
 
 * it has had no placement and no commit for ``EVICT.IDLE_CYCLES`` cycles
 * fewer lines than ``EVICT.LOW_WATER`` are free, closing or evicting

@@ -146,11 +146,11 @@ other port keeps running.
 acceptance order. The depth, ``NUM_TRK`` + 8, gives one entry to every burst
 that can hold a tracker entry, and 8 more to the decode stage, the
 four-entry burst FIFO, the B output register and bursts that have finished
-behind an older one. With fewer, the queue
-would stop AW on the throughput pattern while ``bready`` is high. The tail entry is reserved at the AW handshake, and a
-count of reserved entries against ``BQ_DEPTH`` feeds ``awready``, so every
-burst, error bursts and disabled-port bursts included, owns its entry before
-it reaches decode.
+behind an older one. With fewer, the queue would stop AW on the throughput
+pattern while ``bready`` is high. The tail entry is reserved at the AW
+handshake, and a count of reserved entries against ``BQ_DEPTH`` feeds
+``awready``, so every burst, error bursts and disabled-port bursts included,
+owns its entry before it reaches decode.
 
 An entry holds the AXI ID, the count of the burst's live pieces, an error
 flag and the response. The decode stage loads the count with the burst's
@@ -159,7 +159,7 @@ counted it. Every retire of a piece, commit or drop, reports its entry index
 and an error bit (``piece_retire_t``) to its port. The port takes at most one
 report per cycle, because the tracker retires at most one entry per port per
 cycle. The report decrements the count and ORs the error bit, which is set
-for a dropped piece and for a piece of a burst with a WLAST error. An error
+for a dropped piece and for the last piece of a burst with a WLAST error. An error
 burst has no pieces. Its entry holds the decode response and is complete
 when the W path has consumed its last beat.
 
@@ -174,7 +174,7 @@ and nothing else.
 
 The WLAST check compares WLAST with the beat count on every beat. A mismatch
 marks the burst, and ``burst_err`` travels on the last word so that the
-tracker answers SLVERR. Nothing else changes, because earlier pieces may
+last piece reports the error to its B entry. Nothing else changes, because earlier pieces may
 already be visible.
 
 Allocation and line lookup
@@ -291,9 +291,9 @@ become ready later do not hold RACK. No device signal enters the retire
 condition, so the hold ends without help from the device ports.
 
 The interface bounds RACK by ``RACK_BOUND`` after the last R beat when no AC
-handshake falls in between. We reach it as follows, and the
-terms are estimates until the RACK bound assertion has run on the random
-tests:
+handshake falls in between. We reach it as follows. The terms are estimates
+until the RACK bound assertion has run on the random tests.
+
 
 * the owned pulse comes one cycle after the last fill beat
 * a port retires one eligible entry per cycle in round-robin order, and at
