@@ -456,7 +456,8 @@ above, stays owned instead of queuing its WriteBack. The waiting piece merges
 after the commit, and the full-line check runs again when the line's last
 live write next retires. Writing the line back and taking it again would
 cost a WriteBack and an ownership round trip, about 90 cycles, which an
-apply cannot afford.
+apply cannot afford. A piece that first waits in the retire cycle is not yet
+in the mask, so the line may be written back under it.
 
 A closed line is never held back. A read or drain that closed it waits for
 the WriteBack, and the piece waits for the line, so a hold-back there would
@@ -944,7 +945,8 @@ Chain C is an ordered chain through non-coherent bursts. A coherent head A
 takes its line and loses it to a snoop once, two non-coherent bursts N1 and
 N2 follow, and a coherent write C in a changing window comes last, so its
 line is written back after it commits. Every burst is at most 16 beats, so a
-non-coherent burst has at most three pieces and two extra pieces of W beats.
+non-coherent burst has at most three pieces, and the two beyond the first
+add their W beats to its round trip.
 
 .. list-table::
    :header-rows: 1
@@ -989,8 +991,9 @@ show how much they cost:
 * The drain priority acts on AW. A WriteNoSnoop can still find up to four
   WriteBack W jobs (16 beats) queued ahead of its own beats, which adds up
   to 16 cycles to a round trip while closed lines are being written back.
-  In chain C this meets at most the first round trip, giving about 228
-  cycles for the ordering that can occur and 272 for the pessimistic sum.
+  By our estimate the WriteBacks of the closed lines are done before N2
+  issues, so this meets the first round trip only, giving about 228 cycles
+  for the ordering that can occur and 272 for the pessimistic sum.
 * Writes of the unaffected port keep running and share the ACE AW and W
   channels with the drain.
 * A WriteNoSnoop piece that gets a line freed by a WriteBack goes ahead of
