@@ -159,9 +159,9 @@ counted it. Every retire of a piece, commit or drop, reports its entry index
 and an error bit (``piece_retire_t``) to its port. The port takes at most one
 report per cycle, because the tracker retires at most one entry per port per
 cycle. The report decrements the count and ORs the error bit, which is set
-for a dropped piece and for the last piece of a burst with a WLAST error. An error
-burst has no pieces. Its entry holds the decode response and is complete
-when the W path has consumed its last beat.
+for a dropped piece and for the last piece of a burst with a WLAST error.
+An error burst has no pieces. Its entry holds the decode response and is
+complete when the W path has consumed its last beat.
 
 Only the head entry can leave, and it is eligible once its count is zero
 (for an error burst, once its beats are consumed). It then loads the B
@@ -174,8 +174,8 @@ and nothing else.
 
 The WLAST check compares WLAST with the beat count on every beat. A mismatch
 marks the burst, and ``burst_err`` travels on the last word so that the
-last piece reports the error to its B entry. Nothing else changes, because earlier pieces may
-already be visible.
+last piece reports the error to its B entry. Nothing else changes, because
+earlier pieces may already be visible.
 
 Allocation and line lookup
 --------------------------
