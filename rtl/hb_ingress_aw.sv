@@ -32,10 +32,13 @@ module hb_ingress_aw
     input  logic   wc_aw_room_s0,
     output burst_t aw_all_burst_s0,
 
-    // TRACKER B FOR PER-ID ORDER
-    input logic                trk_aw_b_valid_s0,
-    input logic [AXI_ID_W-1:0] trk_aw_b_id_s0,
-    input logic                trk_aw_nc_retire_s0,
+    // B ENTRIES
+    output logic                      aw_bq_reserve_s0,
+    input  logic       [BQ_IDX_W-1:0] bq_aw_next_idx_q,
+    input  logic                      bq_aw_room_s0,
+    output logic                      aw_bq_dec_valid_s0,
+    output bq_decode_t                aw_bq_dec_s0,
+    input  logic                      bq_aw_nc_done_q,
 
     // STATUS
     output logic                         aw_port_dec_full_q,
@@ -45,26 +48,26 @@ module hb_ingress_aw
 
   localparam logic signed [OWED_CNT_W:0] OWED_LIMIT = (OWED_CNT_W + 1)'(OWED_BEATS_MAX);
 
-  ax_req_t                          dec_req_q;
-  ax_req_t                          dev_req_s0;
-  ax_dec_t                          dec_s0;
-  logic                             dec_err_s0;
-  logic                             dec_leave_s0;
-  logic                             dec_full_d;
-  logic                             aw_accept_s0;
-  logic                             aw_ready_q;
-  logic                             aw_ready_d;
-  logic                             len_known_s0;
-  logic signed [    OWED_CNT_W-1:0] owed_d;
-  logic signed [      OWED_CNT_W:0] owed_ext_s0;
-  logic signed [      OWED_CNT_W:0] owed_with_next_s0;
-  logic        [       BEATS_W-1:0] accept_beats_s0;
-  logic        [       BEATS_W-1:0] next_beats_s0;
-  logic        [ OUTSTANDING_W-1:0] outstanding_q        [AXI_NUM_IDS];
-  logic                             outstanding_clear_s0;
-  logic        [BURST_PIECES_W-1:0] nc_count_q;
-  logic                             nc_room_s0;
-  logic                             nc_take_s0;
+  ax_req_t                      dec_req_q;
+  logic        [  BQ_IDX_W-1:0] dec_bq_q;
+  ax_req_t                      dev_req_s0;
+  ax_dec_t                      dec_s0;
+  logic                         dec_err_s0;
+  logic                         dec_leave_s0;
+  logic                         dec_full_d;
+  logic                         aw_accept_s0;
+  logic                         aw_ready_q;
+  logic                         aw_ready_d;
+  logic                         len_known_s0;
+  logic signed [OWED_CNT_W-1:0] owed_d;
+  logic signed [  OWED_CNT_W:0] owed_ext_s0;
+  logic signed [  OWED_CNT_W:0] owed_with_next_s0;
+  logic        [   BEATS_W-1:0] accept_beats_s0;
+  logic        [   BEATS_W-1:0] next_beats_s0;
+  logic        [  NC_CNT_W-1:0] nc_count_q;
+  logic        [  NC_CNT_W-1:0] nc_count_d;
+  logic                         nc_room_s0;
+  logic                         nc_take_s0;
 
   // DECODE
   hb_ingress_decode #(
@@ -76,31 +79,38 @@ module hb_ingress_aw
       .dec_s0       (dec_s0)
   );
 
-  // NON-COHERENT PIECES IN FLIGHT
-  // Every non-coherent write of a strict stream waits for the B of the one
-  // before it, so the decode stage holds a burst that would put more than
-  // NC_PIECES_MAX pieces in flight. That keeps a drain within its budget.
-  assign nc_room_s0 = dec_s0.coherent || (nc_count_q == '0) ||
-      ((nc_count_q + dec_s0.pieces) <= BURST_PIECES_W'(NC_PIECES_MAX));
+  // NON-COHERENT BURSTS ADMITTED
+  // A burst counts from the cycle it leaves decode until its last piece retires. The burst in
+  // decode counts as well, so no AW is accepted while the count is at the limit: the next
+  // burst may turn out non-coherent. A non-coherent burst in decode therefore always finds
+  // room, and the test below only guards that rule.
+  assign nc_room_s0 = (nc_count_q < NC_CNT_W'(NC_BURSTS_MAX));
   assign nc_take_s0 = aw_pg_push_s0 && !dec_s0.coherent;
+  assign nc_count_d = nc_count_q + NC_CNT_W'(nc_take_s0) - NC_CNT_W'(bq_aw_nc_done_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nc_count_q <= '0;
-    end else if (nc_take_s0 || trk_aw_nc_retire_s0) begin
-      nc_count_q <= nc_count_q + (nc_take_s0 ? dec_s0.pieces : '0)
-          - BURST_PIECES_W'(trk_aw_nc_retire_s0);
+    end else if (nc_take_s0 || bq_aw_nc_done_q) begin
+      nc_count_q <= nc_count_d;
     end
   end
 
-  // An error burst has no tracker entry, so it leaves only once every older normal burst
-  // of its ID has its B, to keep B in per-ID order.
+  // DECODE LEAVES
+  // Every burst holds a B entry, so an error burst no longer waits for older bursts of its ID.
   assign dec_err_s0 = (dec_s0.resp != RESP_OKAY);
-  assign outstanding_clear_s0 = (outstanding_q[dec_req_q.id] == '0);
   assign dec_leave_s0 = aw_port_dec_full_q && wc_aw_room_s0 &&
-      (dec_err_s0 ? outstanding_clear_s0 : (pg_aw_room_s0 && nc_room_s0));
+      (dec_err_s0 || (pg_aw_room_s0 && (dec_s0.coherent || nc_room_s0)));
   assign aw_wc_push_s0 = dec_leave_s0;
   assign aw_pg_push_s0 = dec_leave_s0 && !dec_err_s0;
+  assign aw_bq_dec_valid_s0 = dec_leave_s0;
+
+  always_comb begin
+    aw_bq_dec_s0.bq       = dec_bq_q;
+    aw_bq_dec_s0.resp     = dec_s0.resp;
+    aw_bq_dec_s0.coherent = dec_s0.coherent;
+    aw_bq_dec_s0.pieces   = dec_s0.pieces;
+  end
 
   always_comb begin
     aw_all_burst_s0.id        = dec_req_q.id;
@@ -113,6 +123,7 @@ module hb_ingress_aw
     aw_all_burst_s0.strict    = dec_s0.strict;
     aw_all_burst_s0.coherent  = dec_s0.coherent;
     aw_all_burst_s0.window    = dec_s0.window;
+    aw_all_burst_s0.bq        = dec_bq_q;
   end
 
   // ERROR EVENT
@@ -126,9 +137,10 @@ module hb_ingress_aw
   end
 
   // ACCEPT
-  assign dev_awready  = aw_ready_q && !reg_ing_quiesce_q;
+  assign dev_awready = aw_ready_q && !reg_ing_quiesce_q;
   assign aw_accept_s0 = dev_awvalid && dev_awready;
-  assign dec_full_d   = (aw_port_dec_full_q && !dec_leave_s0) || aw_accept_s0;
+  assign aw_bq_reserve_s0 = aw_accept_s0;
+  assign dec_full_d = (aw_port_dec_full_q && !dec_leave_s0) || aw_accept_s0;
 
   always_comb begin
     dev_req_s0.id    = dev_awid;
@@ -142,15 +154,20 @@ module hb_ingress_aw
     if (!rst_n) begin
       aw_port_dec_full_q <= 1'b0;
       dec_req_q          <= '0;
+      dec_bq_q           <= '0;
     end else begin
       aw_port_dec_full_q <= dec_full_d;
-      if (aw_accept_s0) dec_req_q <= dev_req_s0;
+      if (aw_accept_s0) begin
+        dec_req_q <= dev_req_s0;
+        dec_bq_q  <= bq_aw_next_idx_q;
+      end
     end
   end
 
-  // OWED W BEATS
+  // OWED W BEATS, B ENTRIES AND READY
   // AWLEN of a waiting AW is held by the device, so the ready flop can test it one cycle
-  // ahead. An AW not yet seen is accepted only when no beat is owed.
+  // ahead. An AW not yet seen is accepted only when no beat is owed. The ready flop sees the
+  // B entry and admission counts of the next cycle, and decode is empty in that cycle.
   assign accept_beats_s0 = aw_accept_s0 ? ({1'b0, dev_awlen} + 9'd1) : '0;
   assign next_beats_s0 = {1'b0, dev_awlen} + 9'd1;
   assign owed_d = aw_port_owed_q + $signed(
@@ -161,7 +178,7 @@ module hb_ingress_aw
   assign owed_ext_s0 = $signed({owed_d[OWED_CNT_W-1], owed_d});
   assign owed_with_next_s0 = owed_ext_s0 + $signed({2'b00, next_beats_s0});
   assign len_known_s0 = dev_awvalid && !aw_accept_s0;
-  assign aw_ready_d = !dec_full_d &&
+  assign aw_ready_d = !dec_full_d && bq_aw_room_s0 && (nc_count_d < NC_CNT_W'(NC_BURSTS_MAX)) &&
       ((owed_d <= 0) || (len_known_s0 && (owed_with_next_s0 <= OWED_LIMIT)));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -171,22 +188,6 @@ module hb_ingress_aw
     end else begin
       aw_port_owed_q <= owed_d;
       aw_ready_q     <= aw_ready_d;
-    end
-  end
-
-  // PER-ID OUTSTANDING NORMAL BURSTS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned i = 0; i < AXI_NUM_IDS; i++) outstanding_q[i] <= '0;
-    end else begin
-      for (int unsigned i = 0; i < AXI_NUM_IDS; i++) begin
-        if (aw_pg_push_s0 && (dec_req_q.id == AXI_ID_W'(i))) begin
-          if (!(trk_aw_b_valid_s0 && (trk_aw_b_id_s0 == AXI_ID_W'(i))))
-            outstanding_q[i] <= outstanding_q[i] + 1'b1;
-        end else if (trk_aw_b_valid_s0 && (trk_aw_b_id_s0 == AXI_ID_W'(i))) begin
-          outstanding_q[i] <= outstanding_q[i] - 1'b1;
-        end
-      end
     end
   end
 

@@ -85,6 +85,7 @@ module hb_ingress_piece
     gen_piece_s0.strict    = gen_burst_q.strict;
     gen_piece_s0.coherent  = gen_burst_q.coherent;
     gen_piece_s0.window    = gen_burst_q.window;
+    gen_piece_s0.bq        = gen_burst_q.bq;
     gen_piece_s0.line_addr = aligned_addr_s0[ADDR_W-1:LINE_OFS_W];
     if (small_wrap_s0) begin
       gen_piece_s0.byte_lo = aligned_ofs_s0 & ~wrap_ofs_mask_s0;

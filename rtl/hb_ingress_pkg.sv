@@ -12,8 +12,8 @@ package hb_ingress_pkg;
   localparam int unsigned BURST_PIECES_W = 7;  // 1 to 33 line pieces of a burst
   localparam int unsigned PEND_W = 8;
   localparam int unsigned OWED_CNT_W = 10;  // signed, W beats ahead of their AW count below zero
-  localparam int unsigned OUTSTANDING_W = 6;
   localparam int unsigned BQ_CNT_W = $clog2(BQ_DEPTH + 1);
+  localparam int unsigned NC_CNT_W = $clog2(NC_BURSTS_MAX + 1);
   localparam int unsigned WBUF_CNT_W = $clog2(WBUF_DEPTH + 1);
 
   // ADDRESS REQUEST AS RECEIVED
@@ -50,7 +50,27 @@ package hb_ingress_pkg;
     logic                   strict;
     logic                   coherent;
     logic [WIN_IDX_W-1:0]   window;
+    logic [BQ_IDX_W-1:0]    bq;         // B entry reserved at acceptance
   } burst_t;
+
+  // DECODED BURST AS ITS B ENTRY SEES IT
+  typedef struct packed {
+    logic [BQ_IDX_W-1:0]       bq;
+    axi_resp_e                 resp;
+    logic                      coherent;
+    logic [BURST_PIECES_W-1:0] pieces;
+  } bq_decode_t;
+
+  // B ENTRY
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]       id;
+    axi_resp_e                 resp;        // decode result
+    logic                      err;         // a piece dropped, or WLAST error
+    logic                      coherent;
+    logic                      decoded;
+    logic                      beats_done;  // every W beat of an error burst taken
+    logic [BURST_PIECES_W-1:0] live;        // pieces not yet committed or dropped
+  } bq_entry_t;
 
   // W BEAT AS RECEIVED
   typedef struct packed {

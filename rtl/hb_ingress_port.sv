@@ -50,11 +50,9 @@ module hb_ingress_port
     output dev_word_t ing_lb_word_q,
     input  logic      lb_ing_word_ready_s0,
 
-    // TRACKER B
-    input  logic   trk_ing_b_valid_s0,
-    input  bresp_t trk_ing_b_s0,
-    input  logic   trk_ing_nc_retire_s0,
-    output logic   ing_trk_b_credit_q,
+    // PIECE RETIRES
+    input logic          trk_ing_retire_valid_s0,
+    input piece_retire_t trk_ing_retire_s0,
 
     // READ REQUESTS
     output logic    ing_rdp_req_valid_q,
@@ -80,6 +78,14 @@ module hb_ingress_port
   logic signed [ OWED_CNT_W-1:0] aw_owed_q;
   err_event_t                    aw_err_s0;
 
+  // B ENTRIES
+  logic                          aw_bq_reserve_s0;
+  logic        [   BQ_IDX_W-1:0] bq_aw_next_idx_q;
+  logic                          bq_aw_room_s0;
+  logic                          aw_bq_dec_valid_s0;
+  bq_decode_t                    aw_bq_dec_s0;
+  logic                          bq_aw_nc_done_q;
+
   // PIECE GENERATOR
   logic                          pg_head_valid_s0;
   burst_t                        pg_head_burst_s0;
@@ -96,9 +102,8 @@ module hb_ingress_port
   logic                          pq_push_s0;
   logic                          wc_beat_in_s0;
   logic                          wc_beat_done_s0;
-  logic                          wc_bq_push_s0;
-  bresp_t                        wc_bq_b_s0;
-  logic                          bq_wc_room_s0;
+  logic                          wc_bq_done_valid_s0;
+  logic        [   BQ_IDX_W-1:0] wc_bq_done_idx_s0;
   logic                          wc_busy_s0;
   err_event_t                    wc_err_s0;
 
@@ -136,9 +141,12 @@ module hb_ingress_port
       .aw_wc_push_s0        (aw_wc_push_s0),
       .wc_aw_room_s0        (wc_aw_room_s0),
       .aw_all_burst_s0      (aw_all_burst_s0),
-      .trk_aw_b_valid_s0    (trk_ing_b_valid_s0),
-      .trk_aw_b_id_s0       (trk_ing_b_s0.id),
-      .trk_aw_nc_retire_s0  (trk_ing_nc_retire_s0),
+      .aw_bq_reserve_s0     (aw_bq_reserve_s0),
+      .bq_aw_next_idx_q     (bq_aw_next_idx_q),
+      .bq_aw_room_s0        (bq_aw_room_s0),
+      .aw_bq_dec_valid_s0   (aw_bq_dec_valid_s0),
+      .aw_bq_dec_s0         (aw_bq_dec_s0),
+      .bq_aw_nc_done_q      (bq_aw_nc_done_q),
       .aw_port_dec_full_q   (aw_dec_full_q),
       .aw_port_owed_q       (aw_owed_q),
       .aw_port_err_s0       (aw_err_s0)
@@ -231,29 +239,33 @@ module hb_ingress_port
       .ing_lb_word_valid_q (ing_lb_word_valid_q),
       .ing_lb_word_q       (ing_lb_word_q),
       .lb_ing_word_ready_s0(lb_ing_word_ready_s0),
-      .wc_bq_push_s0       (wc_bq_push_s0),
-      .wc_bq_b_s0          (wc_bq_b_s0),
-      .bq_wc_room_s0       (bq_wc_room_s0),
+      .wc_bq_done_valid_s0 (wc_bq_done_valid_s0),
+      .wc_bq_done_idx_s0   (wc_bq_done_idx_s0),
       .wc_aw_beat_in_s0    (wc_beat_in_s0),
       .wc_pg_beat_done_s0  (wc_beat_done_s0),
       .wc_port_busy_s0     (wc_busy_s0),
       .wc_port_err_s0      (wc_err_s0)
   );
 
-  // B QUEUE
+  // B ENTRIES
   hb_ingress_bq u_bq (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .trk_ing_b_valid_s0(trk_ing_b_valid_s0),
-      .trk_ing_b_s0      (trk_ing_b_s0),
-      .wc_bq_push_s0     (wc_bq_push_s0),
-      .wc_bq_b_s0        (wc_bq_b_s0),
-      .ing_trk_b_credit_q(ing_trk_b_credit_q),
-      .bq_wc_room_s0     (bq_wc_room_s0),
-      .dev_bvalid        (dev_bvalid),
-      .dev_bready        (dev_bready),
-      .dev_bid           (dev_bid),
-      .dev_bresp         (dev_bresp)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .aw_bq_reserve_s0       (aw_bq_reserve_s0),
+      .aw_bq_id_s0            (dev_awid),
+      .bq_aw_next_idx_q       (bq_aw_next_idx_q),
+      .bq_aw_room_s0          (bq_aw_room_s0),
+      .aw_bq_dec_valid_s0     (aw_bq_dec_valid_s0),
+      .aw_bq_dec_s0           (aw_bq_dec_s0),
+      .wc_bq_done_valid_s0    (wc_bq_done_valid_s0),
+      .wc_bq_done_idx_s0      (wc_bq_done_idx_s0),
+      .trk_ing_retire_valid_s0(trk_ing_retire_valid_s0),
+      .trk_ing_retire_s0      (trk_ing_retire_s0),
+      .bq_aw_nc_done_q        (bq_aw_nc_done_q),
+      .dev_bvalid             (dev_bvalid),
+      .dev_bready             (dev_bready),
+      .dev_bid                (dev_bid),
+      .dev_bresp              (dev_bresp)
   );
 
   // ADDRESS READ

@@ -30,10 +30,9 @@ module hb_ingress_wpath
     output dev_word_t ing_lb_word_q,
     input  logic      lb_ing_word_ready_s0,
 
-    // ERROR BURST B
-    output logic   wc_bq_push_s0,
-    output bresp_t wc_bq_b_s0,
-    input  logic   bq_wc_room_s0,
+    // ERROR BURST BEATS TAKEN
+    output logic                wc_bq_done_valid_s0,
+    output logic [BQ_IDX_W-1:0] wc_bq_done_idx_s0,
 
     // BEAT EVENTS
     output logic wc_aw_beat_in_s0,
@@ -172,8 +171,7 @@ module hb_ingress_wpath
   assign wc_illegal_s0 = !(wc_state_q inside {WC_IDLE, WC_DATA, WC_DISCARD});
   assign consume_data_s0 = (wc_state_q == WC_DATA) && wbuf_head_valid_s0 && pq_wc_valid_s0
       && staging_ok_s0;
-  assign consume_discard_s0 = (wc_state_q == WC_DISCARD) && wbuf_head_valid_s0 &&
-      (!beat_last_s0 || bq_wc_room_s0);
+  assign consume_discard_s0 = (wc_state_q == WC_DISCARD) && wbuf_head_valid_s0;
   assign consume_s0 = consume_data_s0 || consume_discard_s0;
   assign burst_done_s0 = consume_s0 && beat_last_s0;
   assign burst_load_s0 = ((wc_state_q == WC_IDLE) || burst_done_s0) && aw_wc_valid_s0;
@@ -246,10 +244,9 @@ module hb_ingress_wpath
     end
   end
 
-  // ERROR BURST B
-  assign wc_bq_push_s0   = consume_discard_s0 && beat_last_s0;
-  assign wc_bq_b_s0.id   = wc_burst_q.id;
-  assign wc_bq_b_s0.resp = wc_burst_q.resp;
+  // ERROR BURST BEATS TAKEN
+  assign wc_bq_done_valid_s0 = consume_discard_s0 && beat_last_s0;
+  assign wc_bq_done_idx_s0   = wc_burst_q.bq;
 
   // ERROR EVENTS
   // An illegal consumer state stops the port until reset and is reported once.

@@ -165,14 +165,12 @@ module hb_iocb
   logic           [  NUM_PORTS-1:0]                lb_ing_word_ready_s0;
   logic           [  NUM_PORTS-1:0]                ing_trk_word_fire_s0;
 
-  // RETIRE AND B
+  // RETIRE
   logic           [  NUM_PORTS-1:0]                trk_lb_retire_valid_s0;
   retire_t        [  NUM_PORTS-1:0]                trk_lb_retire_s0;
   logic           [  NUM_PORTS-1:0][NUM_LINES-1:0] trk_lb_retire_lines_s0;
-  logic           [  NUM_PORTS-1:0]                trk_ing_b_valid_s0;
-  bresp_t         [  NUM_PORTS-1:0]                trk_ing_b_s0;
-  logic           [  NUM_PORTS-1:0]                trk_ing_nc_retire_s0;
-  logic           [  NUM_PORTS-1:0]                ing_trk_b_credit_q;
+  logic           [  NUM_PORTS-1:0]                trk_ing_retire_valid_s0;
+  piece_retire_t  [  NUM_PORTS-1:0]                trk_ing_retire_s0;
 
   // PER-LINE STATUS
   logic           [  NUM_LINES-1:0]                trk_lb_line_head_s0;
@@ -274,57 +272,55 @@ module hb_iocb
 
   // DEVICE INGRESS
   hb_ingress u_ingress (
-      .clk                  (clk),
-      .rst_n                (rst_sync_n),
-      .dev_awvalid          (dev_awvalid),
-      .dev_awready          (dev_awready),
-      .dev_awid             (dev_awid),
-      .dev_awaddr           (dev_awaddr),
-      .dev_awlen            (dev_awlen),
-      .dev_awsize           (dev_awsize),
-      .dev_awburst          (dev_awburst),
-      .dev_awlock           (dev_awlock),
-      .dev_awcache          (dev_awcache),
-      .dev_awprot           (dev_awprot),
-      .dev_wvalid           (dev_wvalid),
-      .dev_wready           (dev_wready),
-      .dev_wdata            (dev_wdata),
-      .dev_wstrb            (dev_wstrb),
-      .dev_wlast            (dev_wlast),
-      .dev_bvalid           (dev_bvalid),
-      .dev_bready           (dev_bready),
-      .dev_bid              (dev_bid),
-      .dev_bresp            (dev_bresp),
-      .dev_arvalid          (dev_arvalid),
-      .dev_arready          (dev_arready),
-      .dev_arid             (dev_arid),
-      .dev_araddr           (dev_araddr),
-      .dev_arlen            (dev_arlen),
-      .dev_arsize           (dev_arsize),
-      .dev_arburst          (dev_arburst),
-      .dev_arlock           (dev_arlock),
-      .dev_arcache          (dev_arcache),
-      .dev_arprot           (dev_arprot),
-      .reg_all_windows_q    (reg_all_windows_q),
-      .reg_all_port_enable_q(reg_all_port_enable_q),
-      .reg_ing_quiesce_q    (reg_ing_quiesce_q),
-      .ing_lb_piece_valid_q (ing_lb_piece_valid_q),
-      .ing_lb_piece_q       (ing_lb_piece_q),
-      .lb_ing_piece_ready_s0(lb_ing_piece_ready_s0),
-      .lb_ing_place_s0      (lb_ing_place_s0),
-      .ing_lb_word_valid_q  (ing_lb_word_valid_q),
-      .ing_lb_word_q        (ing_lb_word_q),
-      .lb_ing_word_ready_s0 (lb_ing_word_ready_s0),
-      .trk_ing_b_valid_s0   (trk_ing_b_valid_s0),
-      .trk_ing_b_s0         (trk_ing_b_s0),
-      .trk_ing_nc_retire_s0 (trk_ing_nc_retire_s0),
-      .ing_trk_b_credit_q   (ing_trk_b_credit_q),
-      .ing_rdp_req_valid_q  (ing_rdp_req_valid_q),
-      .ing_rdp_req_q        (ing_rdp_req_q),
-      .rdp_ing_req_ready_s0 (rdp_ing_req_ready_s0),
-      .ing_reg_port_idle_s0 (ing_reg_port_idle_s0),
-      .ing_reg_err_q        (ing_reg_err_q),
-      .ing_reg_err_count_q  (ing_reg_err_count_q)
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .dev_awvalid            (dev_awvalid),
+      .dev_awready            (dev_awready),
+      .dev_awid               (dev_awid),
+      .dev_awaddr             (dev_awaddr),
+      .dev_awlen              (dev_awlen),
+      .dev_awsize             (dev_awsize),
+      .dev_awburst            (dev_awburst),
+      .dev_awlock             (dev_awlock),
+      .dev_awcache            (dev_awcache),
+      .dev_awprot             (dev_awprot),
+      .dev_wvalid             (dev_wvalid),
+      .dev_wready             (dev_wready),
+      .dev_wdata              (dev_wdata),
+      .dev_wstrb              (dev_wstrb),
+      .dev_wlast              (dev_wlast),
+      .dev_bvalid             (dev_bvalid),
+      .dev_bready             (dev_bready),
+      .dev_bid                (dev_bid),
+      .dev_bresp              (dev_bresp),
+      .dev_arvalid            (dev_arvalid),
+      .dev_arready            (dev_arready),
+      .dev_arid               (dev_arid),
+      .dev_araddr             (dev_araddr),
+      .dev_arlen              (dev_arlen),
+      .dev_arsize             (dev_arsize),
+      .dev_arburst            (dev_arburst),
+      .dev_arlock             (dev_arlock),
+      .dev_arcache            (dev_arcache),
+      .dev_arprot             (dev_arprot),
+      .reg_all_windows_q      (reg_all_windows_q),
+      .reg_all_port_enable_q  (reg_all_port_enable_q),
+      .reg_ing_quiesce_q      (reg_ing_quiesce_q),
+      .ing_lb_piece_valid_q   (ing_lb_piece_valid_q),
+      .ing_lb_piece_q         (ing_lb_piece_q),
+      .lb_ing_piece_ready_s0  (lb_ing_piece_ready_s0),
+      .lb_ing_place_s0        (lb_ing_place_s0),
+      .ing_lb_word_valid_q    (ing_lb_word_valid_q),
+      .ing_lb_word_q          (ing_lb_word_q),
+      .lb_ing_word_ready_s0   (lb_ing_word_ready_s0),
+      .trk_ing_retire_valid_s0(trk_ing_retire_valid_s0),
+      .trk_ing_retire_s0      (trk_ing_retire_s0),
+      .ing_rdp_req_valid_q    (ing_rdp_req_valid_q),
+      .ing_rdp_req_q          (ing_rdp_req_q),
+      .rdp_ing_req_ready_s0   (rdp_ing_req_ready_s0),
+      .ing_reg_port_idle_s0   (ing_reg_port_idle_s0),
+      .ing_reg_err_q          (ing_reg_err_q),
+      .ing_reg_err_count_q    (ing_reg_err_count_q)
   );
 
   assign ing_trk_word_fire_s0 = ing_lb_word_valid_q & lb_ing_word_ready_s0;
@@ -345,10 +341,8 @@ module hb_iocb
       .trk_lb_retire_valid_s0  (trk_lb_retire_valid_s0),
       .trk_lb_retire_s0        (trk_lb_retire_s0),
       .trk_lb_retire_lines_s0  (trk_lb_retire_lines_s0),
-      .trk_ing_b_valid_s0      (trk_ing_b_valid_s0),
-      .trk_ing_b_s0            (trk_ing_b_s0),
-      .trk_ing_nc_retire_s0    (trk_ing_nc_retire_s0),
-      .ing_trk_b_credit_q      (ing_trk_b_credit_q),
+      .trk_ing_retire_valid_s0 (trk_ing_retire_valid_s0),
+      .trk_ing_retire_s0       (trk_ing_retire_s0),
       .trk_lb_line_head_s0     (trk_lb_line_head_s0),
       .trk_lb_line_ready_s0    (trk_lb_line_ready_s0),
       .trk_lb_line_data_done_s0(trk_lb_line_data_done_s0),

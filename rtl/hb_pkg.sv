@@ -63,12 +63,19 @@ package hb_pkg;
   localparam int unsigned OWED_BEATS_MAX = 16;  // W beats owed to accepted AWs
   localparam int unsigned AHEAD_BEATS_MAX = 16;  // placed beats waiting for data
   localparam int unsigned WBUF_DEPTH = 16;
-  localparam int unsigned NC_PIECES_MAX = 4;  // non-coherent pieces in flight per port
 
-  // A port reserves a B entry at every AW handshake. One entry per burst that
-  // the port can hold between acceptance and its B keeps the queue from ever
-  // stopping AW while BREADY is high: every tracker entry, the burst FIFO, the
-  // decode stage and the B output register.
+  // The bursts of one ordered non-coherent stream go out one WriteNoSnoop
+  // round trip at a time, so an apply waits for every non-coherent burst of
+  // an affected port in turn. Two round trips fit the apply budget beside the
+  // coherent chain. The burst held in decode counts, because a quiesce does
+  // not stop it.
+  localparam int unsigned NC_BURSTS_MAX = 2;  // non-coherent bursts per port, decode to retire
+
+  // A port reserves a B entry at every AW handshake. While its bursts finish
+  // in acceptance order and BREADY is high, a port holds at most one burst in
+  // decode, five in the W burst FIFO and W consumer, one per tracker entry and
+  // one whose B is being presented, so the queue never stops AW. A burst that
+  // finishes ahead of an older one keeps its entry until the older B leaves.
   localparam int unsigned BQ_DEPTH = NUM_TRK + 8;
   localparam int unsigned BQ_IDX_W = $clog2(BQ_DEPTH);
 

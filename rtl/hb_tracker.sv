@@ -27,14 +27,12 @@ module hb_tracker
     input logic [NUM_LINES-1:0] lb_trk_line_err_q,
     input logic [NUM_LINES-1:0] lb_trk_owned_set_q,
 
-    // RETIRE AND B
-    output logic    [NUM_PORTS-1:0] trk_lb_retire_valid_s0,
-    output retire_t [NUM_PORTS-1:0] trk_lb_retire_s0,
-    output logic    [NUM_PORTS-1:0][NUM_LINES-1:0] trk_lb_retire_lines_s0,
-    output logic    [NUM_PORTS-1:0] trk_ing_b_valid_s0,
-    output bresp_t  [NUM_PORTS-1:0] trk_ing_b_s0,
-    output logic    [NUM_PORTS-1:0] trk_ing_nc_retire_s0,
-    input  logic    [NUM_PORTS-1:0] ing_trk_b_credit_q,
+    // RETIRE
+    output logic          [NUM_PORTS-1:0]                trk_lb_retire_valid_s0,
+    output retire_t       [NUM_PORTS-1:0]                trk_lb_retire_s0,
+    output logic          [NUM_PORTS-1:0][NUM_LINES-1:0] trk_lb_retire_lines_s0,
+    output logic          [NUM_PORTS-1:0]                trk_ing_retire_valid_s0,
+    output piece_retire_t [NUM_PORTS-1:0]                trk_ing_retire_s0,
 
     // PER-LINE STATUS
     output logic [NUM_LINES-1:0] trk_lb_line_head_s0,
@@ -69,7 +67,6 @@ module hb_tracker
   trk_vec_t                                    commit_ok_s0;
   trk_vec_t                                    line_err_s0;
   trk_vec_t                                    owned_set_s0;
-  trk_vec_t                                    b_credit_s0;
   trk_vec_t                                    eligible_s0;
   trk_vec_t   [NUM_PORTS-1:0]                  port_member_s0;
 
@@ -83,6 +80,7 @@ module hb_tracker
 
   // ALLOCATION
   trk_vec_t                                    alloc_onehot_s0;
+  trk_vec_t                                    alloc_sibling_s0;
   trk_vec_t                                    alloc_related_s0;
   trk_vec_t                                    alloc_row_s0;
   logic                                        alloc_sticky_hit_s0;
@@ -123,7 +121,6 @@ module hb_tracker
       commit_ok_s0[i]   = |(line_onehot_s0[i] & lb_trk_commit_ok_q);
       line_err_s0[i]    = |(line_onehot_s0[i] & lb_trk_line_err_q);
       owned_set_s0[i]   = |(line_onehot_s0[i] & lb_trk_owned_set_q);
-      b_credit_s0[i]    = ing_trk_b_credit_q[entry_q[i].port];
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         port_member_s0[p][i] = entry_q[i].valid & (entry_q[i].port == PORT_IDX_W'(p));
       end
@@ -138,8 +135,7 @@ module hb_tracker
   always_comb begin
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
       eligible_s0[i] = live_s0[i] & data_done_s0[i] & row_clear_s0[i]
-                     & (poisoned_s0[i] | (commit_ok_s0[i] & ~line_err_s0[i]))
-                     & (~entry_q[i].last | b_credit_s0[i]);
+                     & (poisoned_s0[i] | (commit_ok_s0[i] & ~line_err_s0[i]));
     end
   end
 
@@ -175,7 +171,7 @@ module hb_tracker
     end
   end
 
-  // RETIRE AND B OUTPUTS
+  // RETIRE OUTPUTS
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       picked_s0[p] = entry_q[pick_idx_s0[p]];
@@ -187,19 +183,22 @@ module hb_tracker
           byte_hi: picked_s0[p].byte_hi,
           drop: picked_s0[p].poisoned
       };
-      trk_ing_b_valid_s0[p] = pick_valid_s0[p] & picked_s0[p].last;
-      trk_ing_nc_retire_s0[p] = pick_valid_s0[p] & ~picked_s0[p].coherent;
-      trk_ing_b_s0[p].id = picked_s0[p].id;
-      trk_ing_b_s0[p].resp      = (picked_s0[p].poisoned | picked_s0[p].burst_err) ? RESP_SLVERR
-                                                                                   : RESP_OKAY;
+      trk_ing_retire_valid_s0[p] = pick_valid_s0[p];
+      trk_ing_retire_s0[p].bq = picked_s0[p].bq;
+      trk_ing_retire_s0[p].err = picked_s0[p].poisoned | picked_s0[p].burst_err;
     end
   end
 
   // ALLOCATION
+  // The pieces of one non-coherent burst do not wait for each other. Live entries of a port
+  // with the same B entry belong to one burst, since the entry is reused only after its B.
   always_comb begin
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
+      alloc_sibling_s0[i] = ~lb_trk_alloc_s0.piece.coherent
+                          & (entry_q[i].bq == lb_trk_alloc_s0.piece.bq);
       alloc_related_s0[i] = live_s0[i]
                           & (entry_q[i].port == lb_trk_alloc_s0.port)
+                          & ~alloc_sibling_s0[i]
                           & (lb_trk_alloc_s0.piece.strict | entry_q[i].strict
                              | (entry_q[i].id == lb_trk_alloc_s0.piece.id));
     end
@@ -224,11 +223,10 @@ module hb_tracker
     alloc_entry_s0.port     = lb_trk_alloc_s0.port;
     alloc_entry_s0.id       = lb_trk_alloc_s0.piece.id;
     alloc_entry_s0.strict   = lb_trk_alloc_s0.piece.strict;
-    alloc_entry_s0.coherent = lb_trk_alloc_s0.piece.coherent;
+    alloc_entry_s0.bq       = lb_trk_alloc_s0.piece.bq;
     alloc_entry_s0.line     = lb_trk_alloc_s0.line;
     alloc_entry_s0.byte_lo  = lb_trk_alloc_s0.piece.byte_lo;
     alloc_entry_s0.byte_hi  = lb_trk_alloc_s0.piece.byte_hi;
-    alloc_entry_s0.last     = lb_trk_alloc_s0.piece.last;
     alloc_entry_s0.poisoned = alloc_poison_s0;
   end
 

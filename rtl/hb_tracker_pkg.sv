@@ -8,11 +8,10 @@ package hb_tracker_pkg;
     logic [PORT_IDX_W-1:0] port;
     logic [AXI_ID_W-1:0]   id;
     logic                  strict;
-    logic                  coherent;
+    logic [BQ_IDX_W-1:0]   bq;            // B entry of its burst
     logic [LINE_IDX_W-1:0] line;
     logic [LINE_OFS_W-1:0] byte_lo;
     logic [LINE_OFS_W-1:0] byte_hi;
-    logic                  last;          // last piece of its burst, answers B
     logic                  data_done;
     logic                  burst_err;
     logic                  poisoned;

@@ -134,8 +134,9 @@ module hb_cover_points
         && ((PEND_W + 1)'(ing_pend_q[p]) + (PEND_W + 1)'(ing_piece_beats_q[p])
         > (PEND_W + 1)'(AHEAD_BEATS_MAX)));
 
-    nc_piece_limit_c :
-    cover property (@(posedge clk) disable iff (!rst_n) ing_dec_full_q[p] && !ing_nc_room_s0[p]);
+    nc_burst_limit_c :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        dev_awvalid[p] && !ing_dec_full_q[p] && !ing_nc_room_s0[p]);
 
     wbuf_full_c :
     cover property (@(posedge clk) disable iff (!rst_n)

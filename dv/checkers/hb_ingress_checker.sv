@@ -25,8 +25,6 @@ module hb_ingress_checker
     input logic      ing_rdp_req_valid_q,
     input rd_req_t   ing_rdp_req_q,
     input logic      rdp_ing_req_ready_s0,
-    input logic      trk_ing_b_valid_s0,
-    input logic      ing_trk_b_credit_q,
     input logic      ing_reg_port_idle_s0,
 
     // INTERNAL STATE
@@ -118,9 +116,11 @@ module hb_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_lb_word_valid_q && ing_lb_word_q.burst_err |-> ing_lb_word_q.piece_end);
 
-  // B QUEUE
-  b_credit_a :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_ing_b_valid_s0 |-> ing_trk_b_credit_q);
+  // B ENTRIES
+  // Every accepted AW finds a free B entry.
+  b_entry_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dev_awvalid && dev_awready |-> int'(bq_count_q) < BQ_MAX);
 
   b_count_a :
   assert property (@(posedge clk) disable iff (!rst_n) int'(bq_count_q) <= BQ_MAX);
@@ -168,8 +168,6 @@ bind hb_ingress_port hb_ingress_checker u_hb_ingress_checker (
     .ing_rdp_req_valid_q  (ing_rdp_req_valid_q),
     .ing_rdp_req_q        (ing_rdp_req_q),
     .rdp_ing_req_ready_s0 (rdp_ing_req_ready_s0),
-    .trk_ing_b_valid_s0   (trk_ing_b_valid_s0),
-    .ing_trk_b_credit_q   (ing_trk_b_credit_q),
     .ing_reg_port_idle_s0 (ing_reg_port_idle_s0),
     .owed_q               (aw_owed_q),
     .pend_q               (u_piece.pend_q),

@@ -3,26 +3,26 @@ module hb_tracker_checker
   import hb_pkg::*;
   import hb_tracker_pkg::*;
 (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      lb_trk_alloc_valid_s0,
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         lb_trk_alloc_valid_s0,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the entry index and span of a placement and the entry index of a word are checked.
-    input trk_alloc_t                                lb_trk_alloc_s0,
-    input logic                                      trk_lb_free_valid_q,
-    input logic       [TRK_IDX_W-1:0]                trk_lb_free_idx_q,
-    input logic       [NUM_PORTS-1:0]                ing_trk_word_fire_s0,
-    input dev_word_t  [NUM_PORTS-1:0]                ing_trk_word_q,
+    input trk_alloc_t                                   lb_trk_alloc_s0,
+    input logic                                         trk_lb_free_valid_q,
+    input logic          [TRK_IDX_W-1:0]                trk_lb_free_idx_q,
+    input logic          [NUM_PORTS-1:0]                ing_trk_word_fire_s0,
+    input dev_word_t     [NUM_PORTS-1:0]                ing_trk_word_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic       [NUM_PORTS-1:0]                trk_lb_retire_valid_s0,
-    input retire_t    [NUM_PORTS-1:0]                trk_lb_retire_s0,
-    input logic       [NUM_PORTS-1:0][NUM_LINES-1:0] trk_lb_retire_lines_s0,
-    input logic       [NUM_PORTS-1:0]                trk_ing_b_valid_s0,
-    input logic       [NUM_PORTS-1:0]                ing_trk_b_credit_q,
-    input trk_entry_t [  NUM_TRK-1:0]                entry_q,
-    input trk_vec_t   [  NUM_TRK-1:0]                dep_q,
-    input trk_vec_t                                  live_s0,
-    input trk_vec_t   [NUM_PORTS-1:0]                pick_onehot_s0
+    input logic          [NUM_PORTS-1:0]                trk_lb_retire_valid_s0,
+    input retire_t       [NUM_PORTS-1:0]                trk_lb_retire_s0,
+    input logic          [NUM_PORTS-1:0][NUM_LINES-1:0] trk_lb_retire_lines_s0,
+    input logic          [NUM_PORTS-1:0]                trk_ing_retire_valid_s0,
+    input piece_retire_t [NUM_PORTS-1:0]                trk_ing_retire_s0,
+    input trk_entry_t    [  NUM_TRK-1:0]                entry_q,
+    input trk_vec_t      [  NUM_TRK-1:0]                dep_q,
+    input trk_vec_t                                     live_s0,
+    input trk_vec_t      [NUM_PORTS-1:0]                pick_onehot_s0
 );
 
   logic cycle_found_s0;  // two live entries wait for each other, or one waits for itself
@@ -77,9 +77,17 @@ module hb_tracker_checker
         trk_lb_retire_valid_s0[p] |->
         (trk_lb_retire_s0[p].drop == entry_q[trk_lb_retire_s0[p].trk].poisoned));
 
+    // The ingress hears of every retire, with the entry's B index and error.
     b_with_retire_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        trk_ing_b_valid_s0[p] |-> (trk_lb_retire_valid_s0[p] && ing_trk_b_credit_q[p]));
+        trk_ing_retire_valid_s0[p] == trk_lb_retire_valid_s0[p]);
+
+    b_retire_report_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_ing_retire_valid_s0[p] |->
+        (trk_ing_retire_s0[p].bq == entry_q[trk_lb_retire_s0[p].trk].bq)
+        && (trk_ing_retire_s0[p].err == (entry_q[trk_lb_retire_s0[p].trk].poisoned
+                                         || entry_q[trk_lb_retire_s0[p].trk].burst_err)));
 
     retire_frees_a :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -121,21 +129,21 @@ module hb_tracker_checker
 endmodule
 
 bind hb_tracker hb_tracker_checker u_hb_tracker_checker (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .lb_trk_alloc_valid_s0 (lb_trk_alloc_valid_s0),
-    .lb_trk_alloc_s0       (lb_trk_alloc_s0),
-    .trk_lb_free_valid_q   (trk_lb_free_valid_q),
-    .trk_lb_free_idx_q     (trk_lb_free_idx_q),
-    .ing_trk_word_fire_s0  (ing_trk_word_fire_s0),
-    .ing_trk_word_q        (ing_trk_word_q),
-    .trk_lb_retire_valid_s0(trk_lb_retire_valid_s0),
-    .trk_lb_retire_s0      (trk_lb_retire_s0),
-    .trk_lb_retire_lines_s0(trk_lb_retire_lines_s0),
-    .trk_ing_b_valid_s0    (trk_ing_b_valid_s0),
-    .ing_trk_b_credit_q    (ing_trk_b_credit_q),
-    .entry_q               (entry_q),
-    .dep_q                 (dep_q),
-    .live_s0               (live_s0),
-    .pick_onehot_s0        (pick_onehot_s0)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .lb_trk_alloc_valid_s0  (lb_trk_alloc_valid_s0),
+    .lb_trk_alloc_s0        (lb_trk_alloc_s0),
+    .trk_lb_free_valid_q    (trk_lb_free_valid_q),
+    .trk_lb_free_idx_q      (trk_lb_free_idx_q),
+    .ing_trk_word_fire_s0   (ing_trk_word_fire_s0),
+    .ing_trk_word_q         (ing_trk_word_q),
+    .trk_lb_retire_valid_s0 (trk_lb_retire_valid_s0),
+    .trk_lb_retire_s0       (trk_lb_retire_s0),
+    .trk_lb_retire_lines_s0 (trk_lb_retire_lines_s0),
+    .trk_ing_retire_valid_s0(trk_ing_retire_valid_s0),
+    .trk_ing_retire_s0      (trk_ing_retire_s0),
+    .entry_q                (entry_q),
+    .dep_q                  (dep_q),
+    .live_s0                (live_s0),
+    .pick_onehot_s0         (pick_onehot_s0)
 );

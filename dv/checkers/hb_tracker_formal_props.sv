@@ -15,7 +15,6 @@ module hb_tracker_formal_props
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [NUM_LINES-1:0] lb_trk_commit_ok_q,
     input logic       [NUM_LINES-1:0] lb_trk_line_err_q,
-    input logic       [NUM_PORTS-1:0] ing_trk_b_credit_q,
     input logic       [NUM_PORTS-1:0] trk_lb_retire_valid_s0,
     input retire_t    [NUM_PORTS-1:0] trk_lb_retire_s0,
     input logic                       trk_lb_free_valid_q,
@@ -152,8 +151,7 @@ module hb_tracker_formal_props
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
       progress_s0[i] = shadow_q[i].live & shadow_q[i].done
                      & lb_trk_commit_ok_q[shadow_q[i].line]
-                     & ~lb_trk_line_err_q[shadow_q[i].line]
-                     & (~shadow_q[i].last | ing_trk_b_credit_q[shadow_q[i].port]);
+                     & ~lb_trk_line_err_q[shadow_q[i].line];
       for (int unsigned j = 0; j < NUM_TRK; j++) begin
         if (older_q[i][j] && same_stream(shadow_q[j], shadow_q[i])) progress_s0[i] = 1'b0;
       end
@@ -224,7 +222,6 @@ bind hb_tracker hb_tracker_formal_props u_hb_tracker_formal_props (
     .ing_trk_word_q        (ing_trk_word_q),
     .lb_trk_commit_ok_q    (lb_trk_commit_ok_q),
     .lb_trk_line_err_q     (lb_trk_line_err_q),
-    .ing_trk_b_credit_q    (ing_trk_b_credit_q),
     .trk_lb_retire_valid_s0(trk_lb_retire_valid_s0),
     .trk_lb_retire_s0      (trk_lb_retire_s0),
     .trk_lb_free_valid_q   (trk_lb_free_valid_q),
