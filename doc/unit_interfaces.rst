@@ -48,6 +48,13 @@ high, and then uses that index. ``lb_trk_alloc_valid_s0`` and
 ``lb_trk_alloc_s0`` (``trk_alloc_t``) tell the tracker in the same cycle.
 The tracker writes the entry and its dependency row at the clock edge.
 
+The row holds every live entry of the same port that is strict, or that has
+the same ID, or every live entry of the port when the new piece is strict.
+A non-coherent piece leaves out the live entries with its own B entry index
+(``piece_t.bq``), which are the other pieces of its burst, so those pieces
+commit in any order. Coherent pieces of one burst keep their placement
+order.
+
 Device data words
 -----------------
 
@@ -83,22 +90,37 @@ span, marks those bytes dirty and clears the span from the pending masks.
 For a drop it only clears the span from the pending masks. Both take effect
 at the clock edge. The two retires of one cycle always have disjoint spans.
 
-An entry that is the last piece of its burst retires only while
-``ing_trk_b_credit_q[p]`` is high, and the retire raises
-``trk_ing_b_valid_s0[p]`` with the burst's ID and response in
-``trk_ing_b_s0[p]``: OKAY, or SLVERR for a drop or a burst error.
+A commit never waits for a device signal. Every retire of an entry of port
+``p``, commit or drop, raises ``trk_ing_retire_valid_s0[p]`` in the same
+cycle with ``trk_ing_retire_s0[p]`` (``piece_retire_t``). Its ``bq`` field is
+the B entry index that the piece carried at placement, and ``err`` is set when
+the entry was dropped or its burst had a WLAST error.
 
-``trk_ing_nc_retire_s0[p]`` is high in every cycle that retires a
-non-coherent entry of port ``p``, committed or dropped. The ingress counts
-non-coherent pieces from the cycle their burst leaves decode until this
-signal, and holds a non-coherent burst in decode while the count plus its
-pieces would pass 4.
+Device B entries
+----------------
 
-Error bursts (decode, burst or disabled-port errors) get no tracker entry.
-The ingress keeps one counter per AXI ID of normal bursts whose B is still
-owed, counted from the cycle a burst leaves decode until the tracker's
-``trk_ing_b_valid_s0`` for it. An error burst leaves decode only when its
-ID's counter is zero, so B stays in per-ID order.
+Each port reserves a B entry at every AW handshake, including bursts that
+end in a decode error or reach a disabled port. A port has ``BQ_DEPTH``
+entries (``NUM_TRK + 8``, 40 at full size), and its ``dev_awready`` is low
+while all of them are reserved. The entry index travels with the burst and
+with every piece of it. Bs leave in AW acceptance order.
+
+An entry holds the burst's ID, its decode result, the number of its pieces
+that are still live and an OR of their errors. The count is loaded with the
+burst's piece count when the burst leaves decode and falls by one at every
+retire that names the entry. The B of a normal burst is valid once the burst
+has left decode and the count is zero. BRESP is OKAY, or SLVERR when any of
+its pieces was dropped or the burst had a WLAST error.
+
+Error bursts (decode, burst or disabled-port errors) get no piece. Their
+entry waits until the W consumer has taken all AWLEN+1 beats of the burst,
+and then answers the decode result (DECERR or SLVERR).
+
+A non-coherent burst counts against the admission limit of its port from the
+cycle it leaves decode until its last live piece retires. The burst held in
+decode counts as well, so a port accepts no AW while ``NC_BURSTS_MAX`` (2)
+non-coherent bursts are counted, and the decode stage never holds a
+non-coherent burst back. The count drops one cycle after the retire.
 
 Tracker to line buffer: per-line status
 ---------------------------------------
@@ -129,6 +151,9 @@ an OKAY response.
 request or WriteNoSnoop gets an error response. The tracker poisons every
 live entry of the line, and a poisoned entry poisons every entry whose row
 holds it. The port's stream is marked in the sticky drop state (see below).
+The other pieces of a non-coherent burst are not in the row of a failed
+piece, so a WriteNoSnoop error drops that piece and the later bursts of its
+stream, while the other pieces of the same burst may still commit.
 
 ``lb_trk_owned_set_q[l]`` is a one-cycle pulse in the first cycle the line
 reads as owned. The tracker latches, for every ready entry of the line, that
@@ -144,6 +169,13 @@ the port is set. Every later piece of a marked stream is poisoned at
 placement until ``reg_trk_drop_clear_q[p]`` pulses, and a strict piece placed
 while any ID of the port is marked is poisoned too. A mark set in the cycle
 of the clear pulse stays.
+
+Pieces of a port are placed in burst order, so at most one burst per port
+has some of its pieces placed and others not yet. A later piece of that
+burst, when it is non-coherent, ignores the marks as long as no piece of
+the burst took poison from its row or at placement. The marks then come
+from a failed sibling or from a younger stream, and neither orders the
+piece. It is still dropped when its row holds a poisoned entry.
 
 Line buffer to ACE engine
 -------------------------

@@ -72,10 +72,11 @@ package hb_pkg;
   localparam int unsigned NC_BURSTS_MAX = 2;  // non-coherent bursts per port, decode to retire
 
   // A port reserves a B entry at every AW handshake. While its bursts finish
-  // in acceptance order and BREADY is high, a port holds at most one burst in
-  // decode, five in the W burst FIFO and W consumer, one per tracker entry and
-  // one whose B is being presented, so the queue never stops AW. A burst that
-  // finishes ahead of an older one keeps its entry until the older B leaves.
+  // in acceptance order and BREADY is high, a port holds at most NUM_TRK + 7
+  // bursts: one in decode, five in the W burst FIFO and W consumer, one per
+  // tracker entry and one whose B is being presented, so the queue never
+  // stops AW and one entry is spare. A burst that finishes ahead of an older
+  // one keeps its entry until the older B leaves, which can stop AW.
   localparam int unsigned BQ_DEPTH = NUM_TRK + 8;
   localparam int unsigned BQ_IDX_W = $clog2(BQ_DEPTH);
 

@@ -16,16 +16,18 @@ module hb_ingress_checker
     input logic [         1:0] dev_bresp,
 
     // UNIT OUTPUTS
-    input logic      ing_lb_piece_valid_q,
-    input piece_t    ing_lb_piece_q,
-    input logic      lb_ing_piece_ready_s0,
-    input logic      ing_lb_word_valid_q,
-    input dev_word_t ing_lb_word_q,
-    input logic      lb_ing_word_ready_s0,
-    input logic      ing_rdp_req_valid_q,
-    input rd_req_t   ing_rdp_req_q,
-    input logic      rdp_ing_req_ready_s0,
-    input logic      ing_reg_port_idle_s0,
+    input logic          ing_lb_piece_valid_q,
+    input piece_t        ing_lb_piece_q,
+    input logic          lb_ing_piece_ready_s0,
+    input logic          ing_lb_word_valid_q,
+    input dev_word_t     ing_lb_word_q,
+    input logic          lb_ing_word_ready_s0,
+    input logic          ing_rdp_req_valid_q,
+    input rd_req_t       ing_rdp_req_q,
+    input logic          rdp_ing_req_ready_s0,
+    input logic          ing_reg_port_idle_s0,
+    input logic          trk_ing_retire_valid_s0,
+    input piece_retire_t trk_ing_retire_s0,
 
     // INTERNAL STATE
     input logic signed [   OWED_CNT_W-1:0] owed_q,
@@ -34,6 +36,11 @@ module hb_ingress_checker
     input logic        [              4:0] place_count_q,
     input logic                            place_push,
     input logic        [     BQ_CNT_W-1:0] bq_count_q,
+    // verilator lint_off UNUSEDSIGNAL
+    input bq_entry_t   [     BQ_DEPTH-1:0] bq_entry_q,           // counts and flags only
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                            wc_bq_done_valid_s0,
+    input logic        [     BQ_IDX_W-1:0] wc_bq_done_idx_s0,
     input logic        [   WBUF_CNT_W-1:0] wbuf_count_q,
 
     // ERROR EVENTS
@@ -125,6 +132,18 @@ module hb_ingress_checker
   b_count_a :
   assert property (@(posedge clk) disable iff (!rst_n) int'(bq_count_q) <= BQ_MAX);
 
+  // A retire names a decoded burst with a live piece, and the beats of an error burst end once.
+  b_retire_live_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_ing_retire_valid_s0 |-> bq_entry_q[trk_ing_retire_s0.bq].decoded
+      && (bq_entry_q[trk_ing_retire_s0.bq].live != '0));
+
+  b_error_beats_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wc_bq_done_valid_s0 |-> bq_entry_q[wc_bq_done_idx_s0].decoded
+      && !bq_entry_q[wc_bq_done_idx_s0].beats_done
+      && (bq_entry_q[wc_bq_done_idx_s0].resp != RESP_OKAY));
+
   // ERROR EVENTS
   err_count_t err_events_s0;
 
@@ -150,35 +169,40 @@ module hb_ingress_checker
 endmodule
 
 bind hb_ingress_port hb_ingress_checker u_hb_ingress_checker (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .dev_awvalid          (dev_awvalid),
-    .dev_awready          (dev_awready),
-    .dev_awlen            (dev_awlen),
-    .dev_bvalid           (dev_bvalid),
-    .dev_bready           (dev_bready),
-    .dev_bid              (dev_bid),
-    .dev_bresp            (dev_bresp),
-    .ing_lb_piece_valid_q (ing_lb_piece_valid_q),
-    .ing_lb_piece_q       (ing_lb_piece_q),
-    .lb_ing_piece_ready_s0(lb_ing_piece_ready_s0),
-    .ing_lb_word_valid_q  (ing_lb_word_valid_q),
-    .ing_lb_word_q        (ing_lb_word_q),
-    .lb_ing_word_ready_s0 (lb_ing_word_ready_s0),
-    .ing_rdp_req_valid_q  (ing_rdp_req_valid_q),
-    .ing_rdp_req_q        (ing_rdp_req_q),
-    .rdp_ing_req_ready_s0 (rdp_ing_req_ready_s0),
-    .ing_reg_port_idle_s0 (ing_reg_port_idle_s0),
-    .owed_q               (aw_owed_q),
-    .pend_q               (u_piece.pend_q),
-    .piece_beats_q        (u_piece.piece_beats_q),
-    .place_count_q        (pq_count_q),
-    .place_push           (pq_push_s0),
-    .bq_count_q           (u_bq.count_q),
-    .wbuf_count_q         (u_wpath.wbuf_count_q),
-    .wc_err_valid_s0      (wc_err_s0.valid),
-    .aw_err_valid_s0      (aw_err_s0.valid),
-    .ar_err_valid_s0      (ar_err_s0.valid),
-    .ing_reg_err_q        (ing_reg_err_q),
-    .ing_reg_err_count_q  (ing_reg_err_count_q)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .dev_awvalid            (dev_awvalid),
+    .dev_awready            (dev_awready),
+    .dev_awlen              (dev_awlen),
+    .dev_bvalid             (dev_bvalid),
+    .dev_bready             (dev_bready),
+    .dev_bid                (dev_bid),
+    .dev_bresp              (dev_bresp),
+    .ing_lb_piece_valid_q   (ing_lb_piece_valid_q),
+    .ing_lb_piece_q         (ing_lb_piece_q),
+    .lb_ing_piece_ready_s0  (lb_ing_piece_ready_s0),
+    .ing_lb_word_valid_q    (ing_lb_word_valid_q),
+    .ing_lb_word_q          (ing_lb_word_q),
+    .lb_ing_word_ready_s0   (lb_ing_word_ready_s0),
+    .ing_rdp_req_valid_q    (ing_rdp_req_valid_q),
+    .ing_rdp_req_q          (ing_rdp_req_q),
+    .rdp_ing_req_ready_s0   (rdp_ing_req_ready_s0),
+    .ing_reg_port_idle_s0   (ing_reg_port_idle_s0),
+    .trk_ing_retire_valid_s0(trk_ing_retire_valid_s0),
+    .trk_ing_retire_s0      (trk_ing_retire_s0),
+    .owed_q                 (aw_owed_q),
+    .pend_q                 (u_piece.pend_q),
+    .piece_beats_q          (u_piece.piece_beats_q),
+    .place_count_q          (pq_count_q),
+    .place_push             (pq_push_s0),
+    .bq_count_q             (u_bq.count_q),
+    .bq_entry_q             (u_bq.entry_q),
+    .wc_bq_done_valid_s0    (wc_bq_done_valid_s0),
+    .wc_bq_done_idx_s0      (wc_bq_done_idx_s0),
+    .wbuf_count_q           (u_wpath.wbuf_count_q),
+    .wc_err_valid_s0        (wc_err_s0.valid),
+    .aw_err_valid_s0        (aw_err_s0.valid),
+    .ar_err_valid_s0        (ar_err_s0.valid),
+    .ing_reg_err_q          (ing_reg_err_q),
+    .ing_reg_err_count_q    (ing_reg_err_count_q)
 );

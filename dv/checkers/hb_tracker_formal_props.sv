@@ -7,8 +7,8 @@ module hb_tracker_formal_props
     input logic                       rst_n,
     input logic                       lb_trk_alloc_valid_s0,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the entry index, stream, line and last flag of a placement and the entry index
-    // and end flag of a word are used.
+    // Only the entry index, stream, burst and line of a placement and the entry
+    // index and end flag of a word are used.
     input trk_alloc_t                 lb_trk_alloc_s0,
     input logic       [NUM_PORTS-1:0] ing_trk_word_fire_s0,
     input dev_word_t  [NUM_PORTS-1:0] ing_trk_word_q,
@@ -29,8 +29,9 @@ module hb_tracker_formal_props
     logic [PORT_IDX_W-1:0] port;
     logic [AXI_ID_W-1:0]   id;
     logic                  strict;
+    logic                  coherent;
+    logic [BQ_IDX_W-1:0]   bq;
     logic [LINE_IDX_W-1:0] line;
-    logic                  last;
     logic                  done;
     logic                  must_drop;  // an error reached the entry or its stream
   } shadow_t;
@@ -57,22 +58,25 @@ module hb_tracker_formal_props
   shadow_t                                 alloc_view_s0;
 
   // STREAM RELATION
-  // A stream is named by port, ID and mode alone.
+  // A stream is named by port, ID and mode alone. The pieces of one non-coherent burst, which
+  // share a port and a B entry, are not ordered among themselves.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic same_stream(input shadow_t older, input shadow_t younger);
     return older.live & (older.port == younger.port)
-         & (older.strict | younger.strict | (older.id == younger.id));
+         & (older.strict | younger.strict | (older.id == younger.id))
+         & ~(~younger.coherent & (older.bq == younger.bq));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    alloc_view_s0        = '0;
-    alloc_view_s0.live   = 1'b1;
-    alloc_view_s0.port   = lb_trk_alloc_s0.port;
-    alloc_view_s0.id     = lb_trk_alloc_s0.piece.id;
-    alloc_view_s0.strict = lb_trk_alloc_s0.piece.strict;
-    alloc_view_s0.line   = lb_trk_alloc_s0.line;
-    alloc_view_s0.last   = lb_trk_alloc_s0.piece.last;
+    alloc_view_s0          = '0;
+    alloc_view_s0.live     = 1'b1;
+    alloc_view_s0.port     = lb_trk_alloc_s0.port;
+    alloc_view_s0.id       = lb_trk_alloc_s0.piece.id;
+    alloc_view_s0.strict   = lb_trk_alloc_s0.piece.strict;
+    alloc_view_s0.coherent = lb_trk_alloc_s0.piece.coherent;
+    alloc_view_s0.bq       = lb_trk_alloc_s0.piece.bq;
+    alloc_view_s0.line     = lb_trk_alloc_s0.line;
   end
 
   // SHADOW EVENTS
