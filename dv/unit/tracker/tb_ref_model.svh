@@ -12,12 +12,16 @@ class tb_ref_model;
   int unsigned retire_count;
   int unsigned commit_count;
   int unsigned drop_count;
-  int unsigned b_count;
+  int unsigned burst_count;
+  int unsigned burst_err_count;
   int unsigned nc_retire_count;
-  int unsigned stream_queue[NUM_PORTS][AXI_NUM_IDS][$];
+  int unsigned early_nc_count;  // non-coherent retires ahead of an older piece of their burst
+  tb_piece stream_queue[NUM_PORTS][AXI_NUM_IDS][$];
   bit outcome_drop[int unsigned];  // retire outcome by placement order
-  axi_resp_e outcome_resp[int unsigned];
-  bit outcome_b[int unsigned];
+  bit outcome_err[int unsigned];
+  int unsigned burst_live[int unsigned];  // pieces placed and not retired, by burst serial
+  bit burst_closed[int unsigned];  // last piece placed
+  bit burst_err[int unsigned];  // an error reported by any piece
 
   function new();
     next_seq = 0;
@@ -60,7 +64,6 @@ class tb_ref_model;
   function bit eligible(tb_piece x, trk_stim_t stim);
     if (!x.data_done || has_older(x)) return 0;
     if (!x.poisoned && !stim.commit_ok[x.line]) return 0;
-    if (x.last && !stim.b_credit[x.port]) return 0;
     return 1;
   endfunction
 
@@ -136,15 +139,6 @@ class tb_ref_model;
           err_id
       );
 
-    // non-coherent retire, committed or dropped
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      bit exp_nc = 0;
-      if (obs.retire_valid[p] && slot[obs.retire[p].trk] != null)
-        exp_nc = !slot[obs.retire[p].trk].coherent;
-      if (obs.nc_retire[p] != exp_nc)
-        return $sformatf("port %0d nc_retire %0d, expected %0d", p, obs.nc_retire[p], exp_nc);
-    end
-
     // retires
     for (int p = 0; p < NUM_PORTS; p++) begin
       bit any_eligible = 0;
@@ -153,10 +147,10 @@ class tb_ref_model;
       end
       if (!obs.retire_valid[p]) begin
         if (any_eligible) return $sformatf("port %0d retires nothing with an eligible entry", p);
-        if (obs.b_valid[p]) return $sformatf("port %0d B without a retire", p);
+        if (obs.report_valid[p]) return $sformatf("port %0d retire report without a retire", p);
       end else begin
-        tb_piece   x = slot[obs.retire[p].trk];
-        axi_resp_e exp_resp;
+        tb_piece x = slot[obs.retire[p].trk];
+        bit      exp_err;
         if (x == null) return $sformatf("port %0d retires free entry %0d", p, obs.retire[p].trk);
         if (int'(x.port) != p)
           return $sformatf("port %0d retires entry %0d of the other port", p, x.trk);
@@ -164,8 +158,6 @@ class tb_ref_model;
         if (has_older(x)) return $sformatf("entry %0d retires ahead of an older write", x.trk);
         if (!x.poisoned && !stim.commit_ok[x.line])
           return $sformatf("entry %0d commits without commit_ok of line %0d", x.trk, x.line);
-        if (x.last && !stim.b_credit[p])
-          return $sformatf("entry %0d retires without B credit", x.trk);
         if (obs.retire[p].drop != x.poisoned)
           return $sformatf(
               "entry %0d drop %0d, expected %0d", x.trk, obs.retire[p].drop, x.poisoned
@@ -180,19 +172,25 @@ class tb_ref_model;
         if (obs.retire[p].line != x.line || obs.retire[p].byte_lo != x.byte_lo
             || obs.retire[p].byte_hi != x.byte_hi)
           return $sformatf("entry %0d retire line or span wrong", x.trk);
-        if (stream_queue[p][x.id].size() == 0 || stream_queue[p][x.id][0] != x.seq)
-          return $sformatf("port %0d id %0d retires out of placement order", p, x.id);
-        exp_resp = (x.poisoned || x.burst_err) ? RESP_SLVERR : RESP_OKAY;
-        if (obs.b_valid[p] != x.last)
-          return $sformatf("entry %0d B valid %0d, last %0d", x.trk, obs.b_valid[p], x.last);
-        if (x.last && (obs.b[p].id != x.id || obs.b[p].resp != exp_resp))
+        foreach (stream_queue[p][x.id][k]) begin
+          tb_piece y = stream_queue[p][x.id][k];
+          if (y == x) break;
+          if (y.burst != x.burst)
+            return $sformatf("port %0d id %0d retires ahead of an older burst", p, x.id);
+          if (x.coherent)
+            return $sformatf("port %0d id %0d coherent piece retires ahead of its burst", p, x.id);
+        end
+        exp_err = x.poisoned || x.burst_err;
+        if (!obs.report_valid[p])
+          return $sformatf("entry %0d retires without a report to its B entry", x.trk);
+        if (obs.report[p].bq != x.bq || obs.report[p].err != exp_err)
           return $sformatf(
-              "entry %0d B id %0d resp %0d, expected id %0d resp %0d",
+              "entry %0d report B entry %0d err %0d, expected B entry %0d err %0d",
               x.trk,
-              obs.b[p].id,
-              obs.b[p].resp,
-              x.id,
-              exp_resp
+              obs.report[p].bq,
+              obs.report[p].err,
+              x.bq,
+              exp_err
           );
       end
     end
@@ -234,6 +232,7 @@ class tb_ref_model;
       tb_piece n = new();
       bit      hit;
       n.seq      = next_seq++;
+      n.burst    = int'(stim.alloc_burst);
       n.trk      = int'(stim.alloc.trk);
       n.port     = stim.alloc.port;
       n.id       = stim.alloc.piece.id;
@@ -243,6 +242,7 @@ class tb_ref_model;
       n.byte_lo  = stim.alloc.piece.byte_lo;
       n.byte_hi  = stim.alloc.piece.byte_hi;
       n.last     = stim.alloc.piece.last;
+      n.bq       = stim.alloc.piece.bq;
       hit        = sticky_hit(n.port, n.id, n.strict);
       n.poisoned = hit || stim.line_err[n.line] || older_poisoned(n);
       n.doomed   = n.poisoned || older_doomed(n);
@@ -256,8 +256,21 @@ class tb_ref_model;
       end
       if (slot[n.trk] != null && !retiring[n.trk])
         return $sformatf("placement into live entry %0d", n.trk);
+      foreach (slot[i]) begin
+        if (slot[i] != null && slot[i].port == n.port && slot[i].bq == n.bq
+            && slot[i].burst != n.burst)
+          return $sformatf("stimulus placed B entry %0d of two live bursts", n.bq);
+      end
+      if (burst_closed.exists(n.burst) && burst_closed[n.burst])
+        return $sformatf("stimulus placed a piece after the last of burst %0d", n.burst);
+      if (!burst_live.exists(n.burst)) begin
+        burst_live[n.burst] = 0;
+        burst_err[n.burst]  = 0;
+      end
+      burst_live[n.burst]++;
+      burst_closed[n.burst] = n.last;
       alloc_count++;
-      stream_queue[n.port][n.id].push_back(n.seq);
+      stream_queue[n.port][n.id].push_back(n);
       order.push_back(n);
     end else begin
       err_valid = 0;
@@ -267,15 +280,25 @@ class tb_ref_model;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (obs.retire_valid[p]) begin
         tb_piece x = slot[obs.retire[p].trk];
-        void'(stream_queue[p][x.id].pop_front());
+        foreach (stream_queue[p][x.id][k]) begin
+          if (stream_queue[p][x.id][k] == x) begin
+            if (k != 0) early_nc_count++;
+            stream_queue[p][x.id].delete(k);
+            break;
+          end
+        end
         outcome_drop[x.seq] = obs.retire[p].drop;
-        outcome_b[x.seq]    = obs.b_valid[p];
-        outcome_resp[x.seq] = axi_resp_e'(obs.b[p].resp);
+        outcome_err[x.seq]  = obs.report[p].err;
         retire_count++;
         if (obs.retire[p].drop) drop_count++;
         else commit_count++;
-        if (obs.b_valid[p]) b_count++;
         if (!x.coherent) nc_retire_count++;
+        burst_err[x.burst] |= obs.report[p].err;
+        burst_live[x.burst]--;
+        if (burst_live[x.burst] == 0 && burst_closed[x.burst]) begin
+          burst_count++;
+          if (burst_err[x.burst]) burst_err_count++;
+        end
         slot[obs.retire[p].trk] = null;
       end
     end

@@ -18,9 +18,8 @@ module tb_tracker;
   logic       [TRK_IDX_W-1:0] trk_lb_free_idx_q;
   logic       [NUM_PORTS-1:0] trk_lb_retire_valid_s0;
   retire_t    [NUM_PORTS-1:0] trk_lb_retire_s0;
-  logic       [NUM_PORTS-1:0] trk_ing_b_valid_s0;
-  bresp_t     [NUM_PORTS-1:0] trk_ing_b_s0;
-  logic       [NUM_PORTS-1:0] trk_ing_nc_retire_s0;
+  logic          [NUM_PORTS-1:0] trk_ing_retire_valid_s0;
+  piece_retire_t [NUM_PORTS-1:0] trk_ing_retire_s0;
   logic       [NUM_LINES-1:0] trk_lb_line_head_s0;
   logic       [NUM_LINES-1:0] trk_lb_line_ready_s0;
   logic       [NUM_LINES-1:0] trk_lb_line_data_done_s0;
@@ -47,10 +46,8 @@ module tb_tracker;
       .trk_lb_retire_valid_s0  (trk_lb_retire_valid_s0),
       .trk_lb_retire_s0        (trk_lb_retire_s0),
       .trk_lb_retire_lines_s0  (),
-      .trk_ing_b_valid_s0      (trk_ing_b_valid_s0),
-      .trk_ing_b_s0            (trk_ing_b_s0),
-      .trk_ing_nc_retire_s0    (trk_ing_nc_retire_s0),
-      .ing_trk_b_credit_q      (stim_q.b_credit),
+      .trk_ing_retire_valid_s0 (trk_ing_retire_valid_s0),
+      .trk_ing_retire_s0       (trk_ing_retire_s0),
       .trk_lb_line_head_s0     (trk_lb_line_head_s0),
       .trk_lb_line_ready_s0    (trk_lb_line_ready_s0),
       .trk_lb_line_data_done_s0(trk_lb_line_data_done_s0),
@@ -84,9 +81,8 @@ module tb_tracker;
     o.free_idx     = trk_lb_free_idx_q;
     o.retire_valid = trk_lb_retire_valid_s0;
     o.retire       = trk_lb_retire_s0;
-    o.b_valid      = trk_ing_b_valid_s0;
-    o.b            = trk_ing_b_s0;
-    o.nc_retire    = trk_ing_nc_retire_s0;
+    o.report_valid = trk_ing_retire_valid_s0;
+    o.report       = trk_ing_retire_s0;
     o.head         = trk_lb_line_head_s0;
     o.ready        = trk_lb_line_ready_s0;
     o.datadone     = trk_lb_line_data_done_s0;
@@ -133,7 +129,8 @@ module tb_tracker;
   task automatic drain();
     int unsigned n = 0;
     stimulus.draining = 1;
-    while (model.live_count() != 0 || stimulus.data_owed()) begin
+    while (model.live_count() != 0 || stimulus.data_owed() || stimulus.burst_open()
+           || stimulus.b_pending()) begin
       random_cycle();
       n++;
       if (n > DRAIN_LIMIT) fail($sformatf("%0d entries never retired", model.live_count()));
@@ -145,36 +142,54 @@ module tb_tracker;
   endtask
 
   // DIRECTED STIMULUS HELPERS
-  bit [NUM_LINES-1:0] owned_lines;
-  bit [NUM_PORTS-1:0] credit_ports;
+  // Directed bursts take serials far above the random ones and their own B entries per port.
+  bit          [NUM_LINES-1:0] owned_lines;
+  int unsigned                 directed_bq    [NUM_PORTS];
+  int unsigned                 directed_burst;
+  bit                          burst_open     [NUM_PORTS];
 
   function automatic trk_stim_t idle();
     trk_stim_t s = '0;
     s.commit_ok = owned_lines;
-    s.b_credit  = credit_ports;
     return s;
   endfunction
 
   function automatic trk_stim_t place(int unsigned port, int unsigned id, bit strict,
-                                      int unsigned line, int unsigned lo, int unsigned hi,
-                                      bit last);
+                                      bit coherent, int unsigned line, int unsigned lo,
+                                      int unsigned hi, bit last);
     trk_stim_t s = idle();
-    s.alloc_valid         = 1;
-    s.alloc.port          = PORT_IDX_W'(port);
-    s.alloc.line          = LINE_IDX_W'(line);
-    s.alloc.piece.id      = AXI_ID_W'(id);
-    s.alloc.piece.strict  = strict;
-    s.alloc.piece.byte_lo = LINE_OFS_W'(lo);
-    s.alloc.piece.byte_hi = LINE_OFS_W'(hi);
-    s.alloc.piece.last    = last;
+    if (!burst_open[port]) begin
+      directed_burst++;
+      directed_bq[port] = (directed_bq[port] + 1) % BQ_DEPTH;
+    end
+    burst_open[port]       = !last;
+    s.alloc_valid          = 1;
+    s.alloc_burst          = directed_burst;
+    s.alloc.port           = PORT_IDX_W'(port);
+    s.alloc.line           = LINE_IDX_W'(line);
+    s.alloc.piece.id       = AXI_ID_W'(id);
+    s.alloc.piece.strict   = strict;
+    s.alloc.piece.coherent = coherent;
+    s.alloc.piece.byte_lo  = LINE_OFS_W'(lo);
+    s.alloc.piece.byte_hi  = LINE_OFS_W'(hi);
+    s.alloc.piece.last     = last;
+    s.alloc.piece.bq       = BQ_IDX_W'(directed_bq[port]);
     return s;
   endfunction
 
-  // Places a piece and returns its entry
+  // Places a non-coherent burst of one piece and returns its entry
   task automatic place_piece(input int unsigned port, input int unsigned id, input bit strict,
                              input int unsigned line, input int unsigned lo, input int unsigned hi,
                              output int unsigned trk);
-    step(place(port, id, strict, line, lo, hi, 1'b1));
+    step(place(port, id, strict, 1'b0, line, lo, hi, 1'b1));
+    trk = placed_trk;
+  endtask
+
+  // Places the next piece of a burst on a port, whole lines
+  task automatic place_burst_piece(input int unsigned port, input int unsigned id,
+                                   input bit strict, input bit coherent, input int unsigned line,
+                                   input bit last, output int unsigned trk);
+    step(place(port, id, strict, coherent, line, 0, LINE_BYTES - 1, last));
     trk = placed_trk;
   endtask
 
@@ -219,8 +234,12 @@ module tb_tracker;
            model.outcome_drop[seq] ? "dropped" : "committed",
            drop ? "a drop" : "a commit"
            ));
-    if (model.outcome_b[seq] && model.outcome_resp[seq] != (drop ? RESP_SLVERR : RESP_OKAY))
-      fail($sformatf("%s answered resp %0d", name, model.outcome_resp[seq]));
+    if (model.outcome_err[seq] != drop)
+      fail($sformatf("%s reported err %0d to its B entry", name, model.outcome_err[seq]));
+  endtask
+
+  task automatic expect_live(string name, int unsigned seq);
+    if (model.is_retired(seq)) fail($sformatf("%s retired too early", name));
   endtask
 
   // DR-4: flag behind data on a strict port, the data line fails
@@ -314,25 +333,23 @@ module tb_tracker;
     expect_outcome("piece after clear", 6, 1'b0);
   endtask
 
-  // A snoop takes line 4 while ready entries wait for B credit, and the line is owned again later
+  // A snoop takes line 4 before the data of its entries are complete, and the line is owned
+  // again later
   task automatic test_steal_rerequest();
     int unsigned a, b, c, d;
     int unsigned held = 0;
     own(4);
-    credit_ports = '0;
     place_piece(0, 1, 1'b1, 4, 0, 15, a);  // seq 0, stream head
     place_piece(0, 1, 1'b1, 4, 16, 31, b);  // seq 1, behind a
     place_piece(1, 3, 1'b0, 4, 32, 47, c);  // seq 2
     place_piece(1, 5, 1'b0, 4, 48, 63, d);  // seq 3, data after the new ownership
+
+    // line taken before any data are complete
+    owned_lines[4] = 0;
     finish_data(0, a);
     finish_data(0, b);
     finish_data(1, c);
-    if (!obs.ready[4]) fail("line 4 not ready while commit_ok is high");
-    if (model.retire_count != 0) fail("an entry retired without B credit");
-
-    // line taken before anything retires
-    owned_lines[4] = 0;
-    credit_ports   = '1;
+    if (!obs.ready[4]) fail("line 4 not ready with a data-complete head");
     for (int k = 0; k < 6; k++) begin
       step(idle());
       if (obs.retire_valid != '0) fail("retire while commit_ok is low");
@@ -358,6 +375,81 @@ module tb_tracker;
     if (model.commit_count != 4) fail($sformatf("%0d of 4 entries committed", model.commit_count));
   endtask
 
+  // Non-coherent pieces of one burst commit in any order, behind the older burst of their
+  // stream, and a coherent burst behind them keeps its own order
+  task automatic test_nc_burst();
+    int unsigned t[6];
+    place_burst_piece(0, 1, 1'b1, 1'b0, 1, 1'b1, t[0]);  // seq 0, older burst
+    place_burst_piece(0, 1, 1'b1, 1'b0, 9, 1'b0, t[1]);  // seq 1 to 3, non-coherent burst
+    place_burst_piece(0, 1, 1'b1, 1'b0, 10, 1'b0, t[2]);
+    place_burst_piece(0, 1, 1'b1, 1'b0, 11, 1'b1, t[3]);
+    place_burst_piece(0, 1, 1'b1, 1'b1, 12, 1'b0, t[4]);  // seq 4 and 5, coherent burst
+    place_burst_piece(0, 1, 1'b1, 1'b1, 13, 1'b1, t[5]);
+    for (int k = 0; k < 6; k++) finish_data(0, t[k]);
+
+    // the older burst holds back the whole non-coherent burst
+    own(10);
+    own(11);
+    idle_cycles(3);
+    if (model.retire_count != 0) fail("a piece retired ahead of the older burst");
+
+    // the last two pieces go ahead of the first
+    own(1);
+    idle_cycles(3);
+    expect_outcome("older burst", 0, 1'b0);
+    expect_outcome("second piece", 2, 1'b0);
+    expect_outcome("third piece", 3, 1'b0);
+    expect_live("first piece", 1);
+    if (model.early_nc_count != 2)
+      fail($sformatf("%0d pieces retired ahead of their burst, expected 2", model.early_nc_count));
+
+    // the coherent burst waits for the whole non-coherent burst, and keeps its order
+    own(13);
+    idle_cycles(3);
+    expect_live("second coherent piece", 5);
+    own(9);
+    idle_cycles(3);
+    expect_outcome("first piece", 1, 1'b0);
+    expect_live("second coherent piece", 5);
+    own(12);
+    idle_cycles(3);
+    expect_outcome("first coherent piece", 4, 1'b0);
+    expect_outcome("second coherent piece", 5, 1'b0);
+    if (model.burst_count != 3) fail($sformatf("%0d of 3 bursts complete", model.burst_count));
+  endtask
+
+  // A write error on one piece of a non-coherent burst drops it and the next burst of the
+  // stream, while the other pieces of its burst commit
+  task automatic test_nc_drop();
+    int unsigned t[5];
+    place_burst_piece(1, 2, 1'b1, 1'b0, 14, 1'b0, t[0]);  // seq 0 to 2, non-coherent burst
+    place_burst_piece(1, 2, 1'b1, 1'b0, 15, 1'b0, t[1]);
+    place_burst_piece(1, 2, 1'b1, 1'b0, 16, 1'b1, t[2]);
+    place_burst_piece(1, 3, 1'b1, 1'b0, 17, 1'b1, t[3]);  // seq 3, flag of the same stream
+    place_burst_piece(0, 2, 1'b1, 1'b0, 18, 1'b1, t[4]);  // seq 4, other port
+    for (int k = 0; k < 4; k++) finish_data(1, t[k]);
+    finish_data(0, t[4]);
+    own(15);
+    idle_cycles(2);
+    expect_outcome("second piece", 1, 1'b0);
+    fail_line(14);
+    idle_cycles(4);
+    expect_outcome("failed piece", 0, 1'b1);
+    expect_live("third piece", 2);
+    expect_live("flag", 3);
+    own(16);
+    own(17);
+    own(18);
+    idle_cycles(4);
+    expect_outcome("third piece", 2, 1'b0);
+    expect_outcome("flag", 3, 1'b1);
+    expect_outcome("other port", 4, 1'b0);
+    if (model.burst_err_count != 2)
+      fail($sformatf("%0d bursts reported an error, expected 2", model.burst_err_count));
+    if (trk_reg_drop_sticky_q != 2'b10) fail("port 1 stream drop not in force");
+    clear_sticky(1);
+  endtask
+
   task automatic test_random();
     repeat (RANDOM_CYCLES) random_cycle();
   endtask
@@ -377,7 +469,9 @@ module tb_tracker;
     dual_retire_cycles = 0;
     rack_hold_cycles   = 0;
     owned_lines        = '0;
-    credit_ports       = '1;
+    directed_burst     = 32'h8000_0000;
+    foreach (directed_bq[p]) directed_bq[p] = 0;
+    foreach (burst_open[p]) burst_open[p] = 0;
     model              = new();
     stimulus           = new(seed);
     stim_q             = '0;
@@ -401,10 +495,20 @@ module tb_tracker;
         stimulus.line_err_rate = 0;
         test_random();
       end
+      "random_nc": begin
+        // long non-coherent bursts behind a device slow to take its Bs, so B entries run out
+        stimulus.nc_line_rate     = 60;
+        stimulus.burst_pieces_max = 8;
+        stimulus.b_drain_rate     = 3;
+        stimulus.lines_used       = 16;
+        test_random();
+      end
       "dr4":    test_dr4();
       "dr10":   test_dr10();
       "sticky": test_sticky();
       "steal_rerequest": test_steal_rerequest();
+      "nc_burst": test_nc_burst();
+      "nc_drop": test_nc_drop();
       default:  fail("unknown test");
     endcase
     drain();
@@ -412,10 +516,15 @@ module tb_tracker;
     if (model.nc_retire_count == 0) fail("no non-coherent entry retired");
     if (test_name.substr(0, 5) == "random" && model.nc_retire_count == model.retire_count)
       fail("no coherent entry retired");
+    if (test_name.substr(0, 5) == "random" && model.early_nc_count == 0)
+      fail("no non-coherent piece retired ahead of an older piece of its burst");
     $display("TEST PASSED %s", test_name);
-    $display("placed %0d, committed %0d, dropped %0d, B %0d, non-coherent retires %0d, cycles %0d",
-             model.alloc_count, model.commit_count, model.drop_count, model.b_count,
-             model.nc_retire_count, cycle_count);
+    $display("placed %0d, committed %0d, dropped %0d, non-coherent retires %0d, cycles %0d",
+             model.alloc_count, model.commit_count, model.drop_count, model.nc_retire_count,
+             cycle_count);
+    $display("bursts complete %0d, with an error %0d, pieces ahead of their burst %0d",
+             model.burst_count, model.burst_err_count, model.early_nc_count);
+    $display("cycles with every B entry of a port reserved %0d", stimulus.bq_full_cycles);
     $display("cycles with no free entry %0d, with two retires %0d, with RACK held %0d",
              full_cycles, dual_retire_cycles, rack_hold_cycles);
     $finish;

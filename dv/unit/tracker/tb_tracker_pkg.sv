@@ -16,8 +16,8 @@ package tb_tracker_pkg;
     logic [NUM_LINES-1:0]      commit_ok;
     logic [NUM_LINES-1:0]      line_err;
     logic [NUM_LINES-1:0]      owned_set;
-    logic [NUM_PORTS-1:0]      b_credit;
     logic [NUM_PORTS-1:0]      drop_clear;
+    logic [31:0]               alloc_burst;  // burst serial of the placed piece, not driven
   } trk_stim_t;
 
   // ONE CYCLE OF TRACKER OUTPUTS
@@ -26,9 +26,8 @@ package tb_tracker_pkg;
     logic [TRK_IDX_W-1:0]    free_idx;
     logic [NUM_PORTS-1:0]    retire_valid;
     retire_t [NUM_PORTS-1:0] retire;
-    logic [NUM_PORTS-1:0]    b_valid;
-    bresp_t [NUM_PORTS-1:0]  b;
-    logic [NUM_PORTS-1:0]    nc_retire;
+    logic [NUM_PORTS-1:0]    report_valid;
+    piece_retire_t [NUM_PORTS-1:0] report;
     logic [NUM_LINES-1:0]    head;
     logic [NUM_LINES-1:0]    ready;
     logic [NUM_LINES-1:0]    datadone;
