@@ -10,6 +10,7 @@ dv/checkers/hb_regs_checker.sv
 dv/checkers/hb_snoop_checker.sv
 dv/checkers/hb_tracker_checker.sv
 dv/checkers/hb_tracker_formal_props.sv
+dv/checkers/hb_burst_order_checker.sv
 dv/checkers/hb_ownership_checker.sv
 dv/checkers/hb_exactly_once_checker.sv
 dv/checkers/hb_response_bound_checker.sv

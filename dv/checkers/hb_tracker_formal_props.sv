@@ -7,15 +7,14 @@ module hb_tracker_formal_props
     input logic                       rst_n,
     input logic                       lb_trk_alloc_valid_s0,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the entry index, stream, line and last flag of a placement and the entry index
-    // and end flag of a word are used.
+    // Only the entry index, stream, line, B entry and last flag of a placement and the entry
+    // index and end flag of a word are used.
     input trk_alloc_t                 lb_trk_alloc_s0,
     input logic       [NUM_PORTS-1:0] ing_trk_word_fire_s0,
     input dev_word_t  [NUM_PORTS-1:0] ing_trk_word_q,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [NUM_LINES-1:0] lb_trk_commit_ok_q,
     input logic       [NUM_LINES-1:0] lb_trk_line_err_q,
-    input logic       [NUM_PORTS-1:0] ing_trk_b_credit_q,
     input logic       [NUM_PORTS-1:0] trk_lb_retire_valid_s0,
     input retire_t    [NUM_PORTS-1:0] trk_lb_retire_s0,
     input logic                       trk_lb_free_valid_q,
@@ -30,13 +29,17 @@ module hb_tracker_formal_props
     logic [PORT_IDX_W-1:0] port;
     logic [AXI_ID_W-1:0]   id;
     logic                  strict;
+    logic                  coherent;
     logic [LINE_IDX_W-1:0] line;
     logic                  last;
+    logic                  open;       // its burst has more pieces to come
     logic                  done;
-    logic                  must_drop;  // an error reached the entry or its stream
+    logic                  must_drop;  // an error reached an entry it waits for
   } shadow_t;
 
   // SHADOW STATE
+  trk_vec_t [  NUM_TRK-1:0]                sibling_q;  // row i holds the older pieces of its burst
+  trk_vec_t [  NUM_TRK-1:0]                sibling_d;
   shadow_t  [  NUM_TRK-1:0]                shadow_q;
   shadow_t  [  NUM_TRK-1:0]                shadow_d;
   trk_vec_t [  NUM_TRK-1:0]                older_q;  // row i holds the entries placed before i
@@ -50,6 +53,7 @@ module hb_tracker_formal_props
   trk_vec_t                                drop_stream_s0;
   trk_vec_t                                shadow_live_s0;
   trk_vec_t                                alloc_stream_drop_s0;
+  trk_vec_t                                alloc_sibling_s0;
   trk_vec_t                                word_done_s0;
   trk_vec_t                                progress_s0;
   logic     [NUM_PORTS-1:0][TRK_IDX_W-1:0] retire_idx_s0;
@@ -64,6 +68,13 @@ module hb_tracker_formal_props
     return older.live & (older.port == younger.port)
          & (older.strict | younger.strict | (older.id == younger.id));
   endfunction
+
+  // A piece waits for an older piece of its stream, except that the pieces of one non-coherent
+  // burst do not wait for each other.
+  function automatic logic waits_for(input shadow_t older, input shadow_t younger,
+                                     input logic sibling);
+    return same_stream(older, younger) & (younger.coherent | ~sibling);
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -72,8 +83,10 @@ module hb_tracker_formal_props
     alloc_view_s0.port   = lb_trk_alloc_s0.port;
     alloc_view_s0.id     = lb_trk_alloc_s0.piece.id;
     alloc_view_s0.strict = lb_trk_alloc_s0.piece.strict;
+    alloc_view_s0.coherent = lb_trk_alloc_s0.piece.coherent;
     alloc_view_s0.line   = lb_trk_alloc_s0.line;
     alloc_view_s0.last   = lb_trk_alloc_s0.piece.last;
+    alloc_view_s0.open   = ~lb_trk_alloc_s0.piece.last;
   end
 
   // SHADOW EVENTS
@@ -87,13 +100,13 @@ module hb_tracker_formal_props
     end
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
       shadow_live_s0[i] = shadow_q[i].live;
-      alloc_stream_drop_s0[i] = same_stream(shadow_q[i], alloc_view_s0) &
+      alloc_stream_drop_s0[i] = waits_for(shadow_q[i], alloc_view_s0, alloc_sibling_s0[i]) &
           (shadow_q[i].must_drop | (retire_onehot_s0[i] & lb_trk_line_err_q[shadow_q[i].line]));
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         if (trk_lb_retire_valid_s0[p] && trk_lb_retire_s0[p].drop
-            && (retire_idx_s0[p] != TRK_IDX_W'(i))
-            && same_stream(
-                shadow_q[retire_idx_s0[p]], shadow_q[i]
+            && older_q[i][retire_idx_s0[p]]
+            && waits_for(
+                shadow_q[retire_idx_s0[p]], shadow_q[i], sibling_q[i][retire_idx_s0[p]]
             )) begin
           drop_stream_s0[i] = 1'b1;
         end
@@ -124,6 +137,10 @@ module hb_tracker_formal_props
         shadow_d[i].must_drop = shadow_q[i].must_drop | drop_stream_s0[i]
                               | lb_trk_line_err_q[shadow_q[i].line];
       end
+      if (lb_trk_alloc_valid_s0 && lb_trk_alloc_s0.piece.last && !alloc_onehot_s0[i]
+          && (shadow_q[i].port == lb_trk_alloc_s0.port)) begin
+        shadow_d[i].open = 1'b0;
+      end
     end
   end
 
@@ -136,13 +153,25 @@ module hb_tracker_formal_props
     end
   end
 
+  // BURSTS
+  // A port places the pieces of a burst one after another, so the live pieces of its open
+  // burst are the older pieces of a new piece's burst.
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_TRK; i++) begin
+      alloc_sibling_s0[i] = shadow_q[i].live & shadow_q[i].open
+                          & (shadow_q[i].port == lb_trk_alloc_s0.port);
+      sibling_d[i] = alloc_onehot_s0[i] ? (alloc_sibling_s0 & ~retire_onehot_s0)
+                                        : (sibling_q[i] & ~alloc_onehot_s0);
+    end
+  end
+
   // ORDER AND PROGRESS
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       older_live_s0[p] = 1'b0;
       for (int unsigned j = 0; j < NUM_TRK; j++) begin
-        if (older_q[retire_idx_s0[p]][j] && same_stream(
-                shadow_q[j], shadow_q[retire_idx_s0[p]]
+        if (older_q[retire_idx_s0[p]][j] && waits_for(
+                shadow_q[j], shadow_q[retire_idx_s0[p]], sibling_q[retire_idx_s0[p]][j]
             )) begin
           older_live_s0[p] = 1'b1;
         end
@@ -152,10 +181,11 @@ module hb_tracker_formal_props
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
       progress_s0[i] = shadow_q[i].live & shadow_q[i].done
                      & lb_trk_commit_ok_q[shadow_q[i].line]
-                     & ~lb_trk_line_err_q[shadow_q[i].line]
-                     & (~shadow_q[i].last | ing_trk_b_credit_q[shadow_q[i].port]);
+                     & ~lb_trk_line_err_q[shadow_q[i].line];
       for (int unsigned j = 0; j < NUM_TRK; j++) begin
-        if (older_q[i][j] && same_stream(shadow_q[j], shadow_q[i])) progress_s0[i] = 1'b0;
+        if (older_q[i][j] && waits_for(shadow_q[j], shadow_q[i], sibling_q[i][j])) begin
+          progress_s0[i] = 1'b0;
+        end
       end
       wait_d[i] = (progress_s0[i] && !retire_onehot_s0[i]) ? wait_q[i] + 1'b1 : '0;
       if (wait_q[i] > WAIT_W'(WAIT_MAX)) waited_too_long_s0 = 1'b1;
@@ -167,10 +197,12 @@ module hb_tracker_formal_props
       shadow_q <= '0;
       older_q  <= '0;
       wait_q   <= '0;
+      sibling_q <= '0;
     end else begin
       shadow_q <= shadow_d;
       older_q  <= older_d;
       wait_q   <= wait_d;
+      sibling_q <= sibling_d;
     end
   end
 
@@ -224,7 +256,6 @@ bind hb_tracker hb_tracker_formal_props u_hb_tracker_formal_props (
     .ing_trk_word_q        (ing_trk_word_q),
     .lb_trk_commit_ok_q    (lb_trk_commit_ok_q),
     .lb_trk_line_err_q     (lb_trk_line_err_q),
-    .ing_trk_b_credit_q    (ing_trk_b_credit_q),
     .trk_lb_retire_valid_s0(trk_lb_retire_valid_s0),
     .trk_lb_retire_s0      (trk_lb_retire_s0),
     .trk_lb_free_valid_q   (trk_lb_free_valid_q),

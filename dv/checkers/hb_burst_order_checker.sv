@@ -1,0 +1,168 @@
+// Burst-level write order and device B rules between the ingress and the tracker.
+module hb_burst_order_checker
+  import hb_pkg::*;
+(
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic          [NUM_PORTS-1:0]         dev_awvalid,
+    input logic          [NUM_PORTS-1:0]         dev_awready,
+    input logic          [NUM_PORTS-1:0]         dev_bvalid,
+    input logic          [NUM_PORTS-1:0]         dev_bready,
+    input logic                                  lb_trk_alloc_valid_s0,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the port, entry, stream and B entry of a placement and the entry of a retire are used.
+    input trk_alloc_t                            lb_trk_alloc_s0,
+    input logic          [NUM_PORTS-1:0]         trk_lb_retire_valid_s0,
+    input retire_t       [NUM_PORTS-1:0]         trk_lb_retire_s0,
+    input logic          [NUM_PORTS-1:0]         trk_ing_retire_valid_s0,
+    input piece_retire_t [NUM_PORTS-1:0]         trk_ing_retire_s0
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned COUNT_W = BQ_IDX_W + 2;
+
+  typedef struct packed {
+    logic                  live;
+    logic [PORT_IDX_W-1:0] port;
+    logic [AXI_ID_W-1:0]   id;
+    logic                  strict;
+    logic [BQ_IDX_W-1:0]   bq;
+  } piece_shadow_t;
+
+  // B ENTRIES
+  // Entries are handed out in AW acceptance order around a ring of BQ_DEPTH, and the device
+  // takes the Bs in the same order, so the oldest reserved entry is the one the next B answers.
+  logic          [NUM_PORTS-1:0][BQ_IDX_W-1:0] bq_head_q;  // entry of the next B
+  logic          [NUM_PORTS-1:0][ COUNT_W-1:0] reserved_q;  // AW accepted, B not yet taken
+  logic          [NUM_PORTS-1:0]               aw_fire_s0;
+  logic          [NUM_PORTS-1:0]               b_fire_s0;
+
+  // TRACKER ENTRIES
+  piece_shadow_t [  NUM_TRK-1:0]               piece_q;
+  logic          [NUM_PORTS-1:0]               head_live_s0;  // a piece of the B's burst is live
+  logic          [NUM_PORTS-1:0]               older_live_s0;  // the retiring piece has an older burst live
+  logic                                        alloc_reserved_s0;
+
+  // Ring distance of a B entry from the oldest reserved one of its port
+  function automatic logic [COUNT_W-1:0] age(input logic [BQ_IDX_W-1:0] bq,
+                                             input logic [BQ_IDX_W-1:0] head);
+    logic [COUNT_W-1:0] distance;
+    distance = COUNT_W'(bq) + COUNT_W'(BQ_DEPTH) - COUNT_W'(head);
+    if (distance >= COUNT_W'(BQ_DEPTH)) distance = distance - COUNT_W'(BQ_DEPTH);
+    return distance;
+  endfunction
+
+  assign aw_fire_s0 = dev_awvalid & dev_awready;
+  assign b_fire_s0  = dev_bvalid & dev_bready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bq_head_q  <= '0;
+      reserved_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        reserved_q[p] <= reserved_q[p] + COUNT_W'(aw_fire_s0[p]) - COUNT_W'(b_fire_s0[p]);
+        if (b_fire_s0[p]) begin
+          bq_head_q[p] <= (bq_head_q[p] == BQ_IDX_W'(BQ_DEPTH - 1)) ? '0 : bq_head_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // PIECE SHADOW
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      piece_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (trk_lb_retire_valid_s0[p]) piece_q[trk_lb_retire_s0[p].trk].live <= 1'b0;
+      end
+      if (lb_trk_alloc_valid_s0) begin
+        piece_q[lb_trk_alloc_s0.trk] <= '{
+            live: 1'b1,
+            port: lb_trk_alloc_s0.port,
+            id: lb_trk_alloc_s0.piece.id,
+            strict: lb_trk_alloc_s0.piece.strict,
+            bq: lb_trk_alloc_s0.piece.bq
+        };
+      end
+    end
+  end
+
+  // SCANS
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      logic [AXI_ID_W-1:0] retiring_id;
+      logic                retiring_strict;
+      logic [BQ_IDX_W-1:0] retiring_bq;
+      retiring_id      = piece_q[trk_lb_retire_s0[p].trk].id;
+      retiring_strict  = piece_q[trk_lb_retire_s0[p].trk].strict;
+      retiring_bq      = piece_q[trk_lb_retire_s0[p].trk].bq;
+      head_live_s0[p]  = 1'b0;
+      older_live_s0[p] = 1'b0;
+      for (int unsigned i = 0; i < NUM_TRK; i++) begin
+        if (piece_q[i].live && (piece_q[i].port == PORT_IDX_W'(p))) begin
+          if (piece_q[i].bq == bq_head_q[p]) head_live_s0[p] = 1'b1;
+          if ((piece_q[i].strict || retiring_strict || (piece_q[i].id == retiring_id))
+              && (age(piece_q[i].bq, bq_head_q[p]) < age(retiring_bq, bq_head_q[p]))) begin
+            older_live_s0[p] = 1'b1;
+          end
+        end
+      end
+    end
+    alloc_reserved_s0 = age(lb_trk_alloc_s0.piece.bq, bq_head_q[lb_trk_alloc_s0.port])
+                      < reserved_q[lb_trk_alloc_s0.port];
+  end
+
+  // B ENTRY COUNT
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    reserved_bound_a :
+    assert property (@(posedge clk) disable iff (!rst_n) reserved_q[p] <= COUNT_W'(BQ_DEPTH));
+
+    // A device B answers a burst none of whose pieces is still live.
+    b_after_pieces_a :
+    assert property (@(posedge clk) disable iff (!rst_n) dev_bvalid[p] |-> !head_live_s0[p]);
+
+    awready_full_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (reserved_q[p] == COUNT_W'(BQ_DEPTH)) |-> !dev_awready[p]);
+
+    b_reserved_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dev_bvalid[p] |-> (reserved_q[p] != '0));
+
+    // A piece retires only once every piece of the older bursts of its stream has retired.
+    retire_after_older_bursts_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_lb_retire_valid_s0[p] |-> !older_live_s0[p]);
+
+    retire_report_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_ing_retire_valid_s0[p] == trk_lb_retire_valid_s0[p]);
+
+    retire_report_entry_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_lb_retire_valid_s0[p] |->
+        (trk_ing_retire_s0[p].bq == piece_q[trk_lb_retire_s0[p].trk].bq));
+  end
+
+  // A piece carries a B entry that its port holds reserved.
+  alloc_reserved_a :
+  assert property (@(posedge clk) disable iff (!rst_n) lb_trk_alloc_valid_s0 |-> alloc_reserved_s0);
+
+endmodule
+
+bind hb_iocb hb_burst_order_checker u_hb_burst_order_checker (
+    .clk                    (clk),
+    .rst_n                  (rst_sync_n),
+    .dev_awvalid            (dev_awvalid),
+    .dev_awready            (dev_awready),
+    .dev_bvalid             (dev_bvalid),
+    .dev_bready             (dev_bready),
+    .lb_trk_alloc_valid_s0  (lb_trk_alloc_valid_s0),
+    .lb_trk_alloc_s0        (lb_trk_alloc_s0),
+    .trk_lb_retire_valid_s0 (trk_lb_retire_valid_s0),
+    .trk_lb_retire_s0       (trk_lb_retire_s0),
+    .trk_ing_retire_valid_s0(trk_ing_retire_valid_s0),
+    .trk_ing_retire_s0      (trk_ing_retire_s0)
+);
