@@ -59,10 +59,8 @@ module hb_ingress_trk_formal
   place_t lb_ing_place_s0;
   logic [NUM_PORTS-1:0] ing_lb_word_valid_q;
   dev_word_t [NUM_PORTS-1:0] ing_lb_word_q;
-  logic [NUM_PORTS-1:0] trk_ing_b_valid_s0;
-  bresp_t [NUM_PORTS-1:0] trk_ing_b_s0;
-  logic [NUM_PORTS-1:0] trk_ing_nc_retire_s0;
-  logic [NUM_PORTS-1:0] ing_trk_b_credit_q;
+  logic [NUM_PORTS-1:0] trk_ing_retire_valid_s0;
+  piece_retire_t [NUM_PORTS-1:0] trk_ing_retire_s0;
   logic [NUM_PORTS-1:0] ing_rdp_req_valid_q;
   rd_req_t [NUM_PORTS-1:0] ing_rdp_req_q;
   logic [NUM_PORTS-1:0] ing_reg_port_idle_s0;
@@ -102,6 +100,7 @@ module hb_ingress_trk_formal
 
   // RESPONSE SHADOW
   logic [NUM_PORTS-1:0][AXI_NUM_IDS-1:0][COUNT_W-1:0] owed_b_q;  // accepted AW without B
+  logic [NUM_PORTS-1:0][COUNT_W-1:0] owed_port_b_q;  // the same over all IDs
   logic [NUM_PORTS-1:0][COUNT_W-1:0] owed_pieces_q;  // good bursts whose last piece is not out
   logic [NUM_PORTS-1:0] settled_q;  // idle in the previous cycle too
   logic [NUM_PORTS-1:0] idle_prev_q;  // ingress idle in the previous cycle
@@ -116,6 +115,8 @@ module hb_ingress_trk_formal
   decode_t watch_dec_q;
   logic [COUNT_W-1:0] watch_b_ahead_q;
   logic [COUNT_W-1:0] watch_pieces_ahead_q;
+  logic [NUM_TRK-1:0] watch_trk_q;  // tracker entries holding a piece of the watched burst
+  logic [1:0] watch_piece_count_q;  // pieces placed, saturating
 
   // WATCHED BEAT ON PORT 0
   logic [AXI_DATA_W-1:0] watch_data_q;
@@ -146,12 +147,14 @@ module hb_ingress_trk_formal
   logic extra_b_bad_s0;
   logic lost_b_bad_s0;
   logic b_order_bad_s0;
+  logic b_early_bad_s0;
   logic piece_table_bad_s0;
   logic beat_twice_bad_s0;
   logic beat_lost_bad_s0;
   logic extra_b_bad_q;
   logic lost_b_bad_q;
   logic b_order_bad_q;
+  logic b_early_bad_q;
   logic piece_table_bad_q;
   logic beat_twice_bad_q;
   logic beat_lost_bad_q;
@@ -159,6 +162,8 @@ module hb_ingress_trk_formal
   // REACHABILITY
   logic watch_b_check_s0;  // B of the watched burst, checked against its class
   logic watch_piece_check_s0;  // first piece of the watched burst, checked against the table
+  logic watch_piece_s0;  // a piece of the watched burst is placed
+  logic watch_b_head_s0;  // the B on offer is the watched burst's
   logic beat_delivered_s0;  // watched beat delivered once by a port idle for two cycles
 
   hb_ingress u_ing (
@@ -203,10 +208,8 @@ module hb_ingress_trk_formal
       .ing_lb_word_valid_q  (ing_lb_word_valid_q),
       .ing_lb_word_q        (ing_lb_word_q),
       .lb_ing_word_ready_s0 (lb_ing_word_ready_s0),
-      .trk_ing_b_valid_s0   (trk_ing_b_valid_s0),
-      .trk_ing_b_s0         (trk_ing_b_s0),
-      .trk_ing_nc_retire_s0 (trk_ing_nc_retire_s0),
-      .ing_trk_b_credit_q   (ing_trk_b_credit_q),
+      .trk_ing_retire_valid_s0(trk_ing_retire_valid_s0),
+      .trk_ing_retire_s0    (trk_ing_retire_s0),
       .ing_rdp_req_valid_q  (ing_rdp_req_valid_q),
       .ing_rdp_req_q        (ing_rdp_req_q),
       .rdp_ing_req_ready_s0 ('0),
@@ -228,10 +231,8 @@ module hb_ingress_trk_formal
       .lb_trk_owned_set_q      (lb_trk_owned_set_q),
       .trk_lb_retire_valid_s0  (trk_lb_retire_valid_s0),
       .trk_lb_retire_s0        (trk_lb_retire_s0),
-      .trk_ing_b_valid_s0      (trk_ing_b_valid_s0),
-      .trk_ing_b_s0            (trk_ing_b_s0),
-      .trk_ing_nc_retire_s0    (trk_ing_nc_retire_s0),
-      .ing_trk_b_credit_q      (ing_trk_b_credit_q),
+      .trk_ing_retire_valid_s0 (trk_ing_retire_valid_s0),
+      .trk_ing_retire_s0       (trk_ing_retire_s0),
       .trk_lb_line_head_s0     (trk_lb_line_head_s0),
       .trk_lb_line_ready_s0    (trk_lb_line_ready_s0),
       .trk_lb_line_data_done_s0(trk_lb_line_data_done_s0),
@@ -474,6 +475,7 @@ module hb_ingress_trk_formal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed_b_q      <= '0;
+      owed_port_b_q <= '0;
       owed_pieces_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -482,6 +484,7 @@ module hb_ingress_trk_formal
               + COUNT_W'(aw_fire_s0[p] && (dev_awid[p] == AXI_ID_W'(id)))
               - COUNT_W'(b_fire_s0[p] && (dev_bid[p] == AXI_ID_W'(id)));
         end
+        owed_port_b_q[p] <= owed_port_b_q[p] + COUNT_W'(aw_fire_s0[p]) - COUNT_W'(b_fire_s0[p]);
         owed_pieces_q[p] <= owed_pieces_q[p]
             + COUNT_W'(aw_fire_s0[p] && (aw_class_s0[p] == CLASS_GOOD))
             - COUNT_W'(piece_fire_s0[p] && ing_lb_piece_q[p].last);
@@ -507,11 +510,10 @@ module hb_ingress_trk_formal
       watch_id_q <= dev_awid[0];
       watch_class_q <= aw_class_s0[0];
       watch_dec_q <= aw_dec_s0[0];
-      watch_b_ahead_q      <= owed_b_q[0][dev_awid[0]]
-          - COUNT_W'(b_fire_s0[0] && (dev_bid[0] == dev_awid[0]));
+      watch_b_ahead_q      <= owed_port_b_q[0] - COUNT_W'(b_fire_s0[0]);
       watch_pieces_ahead_q <= owed_pieces_q[0] - COUNT_W'(piece_fire_s0[0] && ing_lb_piece_q[0].last);
     end else if (watch_live_q) begin
-      if (b_fire_s0[0] && (dev_bid[0] == watch_id_q)) begin
+      if (b_fire_s0[0]) begin
         if (watch_b_ahead_q != '0) watch_b_ahead_q <= watch_b_ahead_q - 1'b1;
         else watch_b_done_q <= 1'b1;
       end
@@ -520,6 +522,28 @@ module hb_ingress_trk_formal
         else watch_pieces_done_q <= 1'b1;
       end
       if (watch_b_done_q && watch_pieces_done_q) watch_live_q <= 1'b0;
+    end
+  end
+
+  // PIECES OF THE WATCHED BURST IN THE TRACKER
+  // A retire clears its entry before a placement into the same entry sets it again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_trk_q         <= '0;
+      watch_piece_count_q <= '0;
+    end else if (watch_aw_s0) begin
+      watch_trk_q         <= '0;
+      watch_piece_count_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_TRK; i++) begin
+        if ((trk_lb_retire_valid_s0[0] && (trk_lb_retire_s0[0].trk == TRK_IDX_W'(i)))
+            || (watch_piece_s0 && (trk_lb_free_idx_q == TRK_IDX_W'(i)))) begin
+          watch_trk_q[i] <= watch_piece_s0 && (trk_lb_free_idx_q == TRK_IDX_W'(i));
+        end
+      end
+      if (watch_piece_s0 && (watch_piece_count_q != 2'd3)) begin
+        watch_piece_count_q <= watch_piece_count_q + 1'b1;
+      end
     end
   end
 
@@ -568,15 +592,18 @@ module hb_ingress_trk_formal
       end
     end
 
-    b_order_bad_s0 = 1'b0;
-    if (watch_live_q && !watch_b_done_q && b_fire_s0[0] && (dev_bid[0] == watch_id_q)
-        && (watch_b_ahead_q == '0)) begin
+    b_order_bad_s0 = watch_b_check_s0 && (dev_bid[0] != watch_id_q);
+    if (watch_b_check_s0) begin
       unique case (watch_class_q)
-        CLASS_GOOD: b_order_bad_s0 = (dev_bresp[0] == RESP_DECERR) || (dev_bresp[0] == RESP_EXOKAY);
-        CLASS_DECERR: b_order_bad_s0 = (dev_bresp[0] != RESP_DECERR);
-        default: b_order_bad_s0 = (dev_bresp[0] != RESP_SLVERR);
+        CLASS_GOOD:
+        b_order_bad_s0 |= (dev_bresp[0] == RESP_DECERR) || (dev_bresp[0] == RESP_EXOKAY);
+        CLASS_DECERR: b_order_bad_s0 |= (dev_bresp[0] != RESP_DECERR);
+        default: b_order_bad_s0 |= (dev_bresp[0] != RESP_SLVERR);
       endcase
     end
+
+    // The B of the watched burst waits for its last piece and for every piece to retire.
+    b_early_bad_s0 = watch_b_head_s0 && ((watch_trk_q != '0) || !watch_pieces_done_q);
 
     piece_table_bad_s0 = 1'b0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -599,10 +626,12 @@ module hb_ingress_trk_formal
   end
 
   // CHECKED EVENTS
-  assign watch_b_check_s0 = watch_live_q && !watch_b_done_q && b_fire_s0[0]
-      && (dev_bid[0] == watch_id_q) && (watch_b_ahead_q == '0);
-  assign watch_piece_check_s0 = watch_live_q && !watch_pieces_done_q && piece_fire_s0[0]
+  assign watch_b_head_s0 = watch_live_q && !watch_b_done_q && dev_bvalid[0]
+      && (watch_b_ahead_q == '0);
+  assign watch_b_check_s0 = watch_b_head_s0 && dev_bready[0];
+  assign watch_piece_s0 = watch_live_q && !watch_pieces_done_q && piece_fire_s0[0]
       && (watch_pieces_ahead_q == '0);
+  assign watch_piece_check_s0 = watch_piece_s0;
   assign beat_delivered_s0 = beat_seen_q && beat_known_q && (beat_class_q == CLASS_GOOD)
       && beat_full_q && beat_all_strb_q && idle_prev_q[0] && ing_reg_port_idle_s0[0]
       && (beat_out_q == 2'd1);
@@ -612,6 +641,7 @@ module hb_ingress_trk_formal
       extra_b_bad_q     <= 1'b0;
       lost_b_bad_q      <= 1'b0;
       b_order_bad_q     <= 1'b0;
+      b_early_bad_q     <= 1'b0;
       piece_table_bad_q <= 1'b0;
       beat_twice_bad_q  <= 1'b0;
       beat_lost_bad_q   <= 1'b0;
@@ -619,6 +649,7 @@ module hb_ingress_trk_formal
       extra_b_bad_q     <= extra_b_bad_s0;
       lost_b_bad_q      <= lost_b_bad_s0;
       b_order_bad_q     <= b_order_bad_s0;
+      b_early_bad_q     <= b_early_bad_s0;
       piece_table_bad_q <= piece_table_bad_s0;
       beat_twice_bad_q  <= beat_twice_bad_s0;
       beat_lost_bad_q   <= beat_lost_bad_s0;
@@ -635,6 +666,9 @@ module hb_ingress_trk_formal
   b_order_ap :
   assert property (@(posedge clk) !b_order_bad_q);
 
+  b_after_pieces_ap :
+  assert property (@(posedge clk) !b_early_bad_q);
+
   epoch_table_ap :
   assert property (@(posedge clk) !piece_table_bad_q);
 
@@ -650,6 +684,9 @@ module hb_ingress_trk_formal
 
   good_b_checked_cp :
   cover property (@(posedge clk) rst_n && watch_b_check_s0 && (watch_class_q == CLASS_GOOD));
+
+  multi_piece_b_checked_cp :
+  cover property (@(posedge clk) rst_n && watch_b_check_s0 && (watch_piece_count_q >= 2'd2));
 
   piece_checked_cp :
   cover property (@(posedge clk) rst_n && watch_piece_check_s0);

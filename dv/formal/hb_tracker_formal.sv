@@ -278,6 +278,11 @@ module hb_tracker_formal
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
       alloc_sibling_s0[i] = shadow_q[i].live & shadow_q[i].open
                           & (shadow_q[i].port == lb_trk_alloc_s0.port);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_TRK; i++) begin
       sibling_d[i] = alloc_onehot_s0[i] ? (alloc_sibling_s0 & ~retire_onehot_s0)
                                         : (sibling_q[i] & ~alloc_onehot_s0);
     end

@@ -499,7 +499,7 @@ module tb_tracker;
         // long non-coherent bursts behind a device slow to take its Bs, so B entries run out
         stimulus.nc_line_rate     = 60;
         stimulus.burst_pieces_max = 8;
-        stimulus.b_drain_rate     = 3;
+        stimulus.b_drain_rate     = 1;
         stimulus.lines_used       = 16;
         test_random();
       end
@@ -516,6 +516,8 @@ module tb_tracker;
     if (model.nc_retire_count == 0) fail("no non-coherent entry retired");
     if (test_name.substr(0, 5) == "random" && model.nc_retire_count == model.retire_count)
       fail("no coherent entry retired");
+    if (test_name == "random_nc" && stimulus.bq_full_cycles == 0)
+      fail("B entries never ran out");
     if (test_name.substr(0, 5) == "random" && model.early_nc_count == 0)
       fail("no non-coherent piece retired ahead of an older piece of its burst");
     $display("TEST PASSED %s", test_name);
