@@ -9,13 +9,13 @@ RUN_LIMIT=480  # seconds for any one proof run
 # Each row gives the sby file, its task, the properties it proves and how.
 # The longest runs come first, so that two run slots finish close together.
 PROOFS=(
-  "hb_ingress_trk|bmc|b_once b_lost b_order epoch_table beat_once beat_lost|bounded, depth ING_DEPTH (smtbmc bitwuzla) at 4 entries, 2 lines, 2 windows, 2 IDs per port"
-  "hb_ingress_trk|cover|decerr_b_checked good_b_checked piece_checked beat_delivered|reached by cover traces within depth ING_DEPTH (smtbmc bitwuzla) at 4 entries, 2 lines, 2 windows, 2 IDs per port"
+  "hb_ingress_trk|bmc|b_once b_lost b_order b_after_pieces epoch_table beat_once beat_lost|bounded, depth ING_DEPTH (smtbmc bitwuzla) at 4 entries, 2 lines, 2 windows, 2 IDs per port"
+  "hb_ingress_trk|cover|decerr_b_checked good_b_checked multi_piece_b_checked piece_checked beat_delivered|reached by cover traces within depth ING_DEPTH (smtbmc bitwuzla) at 4 entries, 2 lines, 2 windows, 2 IDs per port"
   "hb_lb_snoop|cover|refill_after_take writeback_after_refill|reached by a cover trace within depth 24 (smtbmc yices) at 2 lines, 4 entries, 2 windows, 2 IDs per port"
-  "hb_tracker|full|order once lost port poison place data progress|bounded, depth 10 (smtbmc yices) at 32 entries, 32 lines, 16 IDs per port"
+  "hb_tracker|full|order once lost port poison place data progress report|bounded, depth 10 (smtbmc yices) at 32 entries, 32 lines, 16 IDs per port"
   "hb_lb_snoop|prove|unique_owner writeback_owned no_writeback_taken cr_bound_lines line_state_legal line_class own_open own_out wr_open wr_out grant_match snoop_capture cr_wait|unbounded (k-induction, smtbmc yices, depth 3) at 2 lines, 4 entries, 2 windows, 2 IDs per port"
   "hb_lb_snoop|prove4|unique_owner writeback_owned no_writeback_taken cr_bound_lines line_state_legal line_class own_open own_out wr_open wr_out grant_match snoop_capture cr_wait|unbounded (k-induction, smtbmc yices, depth 3) at 4 lines, 4 entries, 2 windows, 2 IDs per port"
-  "hb_tracker|small|order once lost port poison place data progress|unbounded (abc pdr) at 4 entries, 4 lines, 4 IDs per port"
+  "hb_tracker|small|order once lost port poison place data progress report|unbounded (abc pdr) at 4 entries, 4 lines, 4 IDs per port"
   "hb_snoop_bound||cr_bound cr_for_snoop|unbounded (abc pdr) at 4 lines"
   "hb_apply_bound||apply_bound apply_step|unbounded (k-induction, smtbmc yices) at 2 windows"
   "hb_apply_close||switch_held switch_ports|unbounded (abc pdr) at 2 windows"

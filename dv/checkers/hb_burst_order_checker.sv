@@ -1,11 +1,15 @@
 // Burst-level write order and device B rules between the ingress and the tracker.
 module hb_burst_order_checker
   import hb_pkg::*;
+  import hb_ingress_pkg::*;
 (
     input logic                                  clk,
     input logic                                  rst_n,
     input logic          [NUM_PORTS-1:0]         dev_awvalid,
     input logic          [NUM_PORTS-1:0]         dev_awready,
+    input logic          [NUM_PORTS-1:0][   7:0] dev_awlen,
+    input logic          [NUM_PORTS-1:0]         dev_wvalid,
+    input logic          [NUM_PORTS-1:0]         dev_wready,
     input logic          [NUM_PORTS-1:0]         dev_bvalid,
     input logic          [NUM_PORTS-1:0]         dev_bready,
     input logic                                  lb_trk_alloc_valid_s0,
@@ -15,11 +19,15 @@ module hb_burst_order_checker
     input logic          [NUM_PORTS-1:0]         trk_lb_retire_valid_s0,
     input retire_t       [NUM_PORTS-1:0]         trk_lb_retire_s0,
     input logic          [NUM_PORTS-1:0]         trk_ing_retire_valid_s0,
-    input piece_retire_t [NUM_PORTS-1:0]         trk_ing_retire_s0
+    input piece_retire_t [NUM_PORTS-1:0]         trk_ing_retire_s0,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic          [NUM_PORTS-1:0]         reg_ing_quiesce_q,
+    input logic          [NUM_PORTS-1:0]         aw_dec_full_q,  // a burst held in decode
+    input logic          [NUM_PORTS-1:0][NC_CNT_W-1:0] aw_nc_count_q  // non-coherent bursts admitted
 );
 
   localparam int unsigned COUNT_W = BQ_IDX_W + 2;
+  localparam int unsigned OWED_W = 12;  // signed, W beats ahead of their AW count below zero
 
   typedef struct packed {
     logic                  live;
@@ -36,6 +44,11 @@ module hb_burst_order_checker
   logic          [NUM_PORTS-1:0][ COUNT_W-1:0] reserved_q;  // AW accepted, B not yet taken
   logic          [NUM_PORTS-1:0]               aw_fire_s0;
   logic          [NUM_PORTS-1:0]               b_fire_s0;
+
+  // AW ACCEPTANCE
+  logic          [NUM_PORTS-1:0][  OWED_W-1:0] owed_q;  // W beats owed to accepted AWs, signed
+  logic          [NUM_PORTS-1:0]               aw_waited_q;  // AW offered and not taken
+  logic          [NUM_PORTS-1:0]               owed_block_s0;
 
   // TRACKER ENTRIES
   piece_shadow_t [  NUM_TRK-1:0]               piece_q;
@@ -66,6 +79,31 @@ module hb_burst_order_checker
           bq_head_q[p] <= (bq_head_q[p] == BQ_IDX_W'(BQ_DEPTH - 1)) ? '0 : bq_head_q[p] + 1'b1;
         end
       end
+    end
+  end
+
+  // OWED W BEATS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q      <= '0;
+      aw_waited_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        owed_q[p] <= owed_q[p] + (aw_fire_s0[p] ? OWED_W'(dev_awlen[p]) + OWED_W'(1) : '0)
+                   - OWED_W'(dev_wvalid[p] && dev_wready[p]);
+      end
+      aw_waited_q <= dev_awvalid & ~dev_awready;
+    end
+  end
+
+  // An AW is taken while no W beat is owed, or while the beats owed and its own stay within
+  // the owed-beat limit. Its length is known only once it has been offered for a cycle.
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      owed_block_s0[p] = ($signed(owed_q[p]) > 0)
+          && !(aw_waited_q[p]
+               && ($signed(owed_q[p] + OWED_W'(dev_awlen[p]) + OWED_W'(1))
+                   <= $signed(OWED_W'(OWED_BEATS_MAX))));
     end
   end
 
@@ -127,6 +165,14 @@ module hb_burst_order_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         (reserved_q[p] == COUNT_W'(BQ_DEPTH)) |-> !dev_awready[p]);
 
+    // AWREADY is low only in reset, under quiesce, with a burst in decode, at the admission
+    // limit, with every B entry reserved or with too many W beats owed.
+    awready_reason_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !dev_awready[p] |-> (reg_ing_quiesce_q[p] || aw_dec_full_q[p]
+                             || (aw_nc_count_q[p] >= NC_CNT_W'(NC_BURSTS_MAX))
+                             || (reserved_q[p] == COUNT_W'(BQ_DEPTH)) || owed_block_s0[p]));
+
     b_reserved_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         dev_bvalid[p] |-> (reserved_q[p] != '0));
@@ -157,6 +203,9 @@ bind hb_iocb hb_burst_order_checker u_hb_burst_order_checker (
     .rst_n                  (rst_sync_n),
     .dev_awvalid            (dev_awvalid),
     .dev_awready            (dev_awready),
+    .dev_awlen              (dev_awlen),
+    .dev_wvalid             (dev_wvalid),
+    .dev_wready             (dev_wready),
     .dev_bvalid             (dev_bvalid),
     .dev_bready             (dev_bready),
     .lb_trk_alloc_valid_s0  (lb_trk_alloc_valid_s0),
@@ -164,5 +213,13 @@ bind hb_iocb hb_burst_order_checker u_hb_burst_order_checker (
     .trk_lb_retire_valid_s0 (trk_lb_retire_valid_s0),
     .trk_lb_retire_s0       (trk_lb_retire_s0),
     .trk_ing_retire_valid_s0(trk_ing_retire_valid_s0),
-    .trk_ing_retire_s0      (trk_ing_retire_s0)
+    .trk_ing_retire_s0      (trk_ing_retire_s0),
+    .reg_ing_quiesce_q      (reg_ing_quiesce_q),
+    .aw_dec_full_q          ({
+      u_ingress.g_port[1].u_port.u_aw.aw_port_dec_full_q,
+      u_ingress.g_port[0].u_port.u_aw.aw_port_dec_full_q
+    }),
+    .aw_nc_count_q          ({
+      u_ingress.g_port[1].u_port.u_aw.nc_count_q, u_ingress.g_port[0].u_port.u_aw.nc_count_q
+    })
 );
