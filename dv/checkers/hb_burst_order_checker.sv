@@ -48,6 +48,7 @@ module hb_burst_order_checker
   // AW ACCEPTANCE
   logic          [NUM_PORTS-1:0][  OWED_W-1:0] owed_q;  // W beats owed to accepted AWs, signed
   logic          [NUM_PORTS-1:0]               aw_waited_q;  // AW offered and not taken
+  logic                                        out_of_reset_q;  // the ready flop has left reset
   logic          [NUM_PORTS-1:0]               owed_block_s0;
 
   // TRACKER ENTRIES
@@ -85,9 +86,11 @@ module hb_burst_order_checker
   // OWED W BEATS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owed_q      <= '0;
-      aw_waited_q <= '0;
+      owed_q         <= '0;
+      aw_waited_q    <= '0;
+      out_of_reset_q <= 1'b0;
     end else begin
+      out_of_reset_q <= 1'b1;
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         owed_q[p] <= owed_q[p] + (aw_fire_s0[p] ? OWED_W'(dev_awlen[p]) + OWED_W'(1) : '0)
                    - OWED_W'(dev_wvalid[p] && dev_wready[p]);
@@ -165,11 +168,11 @@ module hb_burst_order_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         (reserved_q[p] == COUNT_W'(BQ_DEPTH)) |-> !dev_awready[p]);
 
-    // AWREADY is low only in reset, under quiesce, with a burst in decode, at the admission
+    // AWREADY is low only in reset and the cycle after it, under quiesce, with a burst in decode, at the admission
     // limit, with every B entry reserved or with too many W beats owed.
     awready_reason_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !dev_awready[p] |-> (reg_ing_quiesce_q[p] || aw_dec_full_q[p]
+        !dev_awready[p] |-> (!out_of_reset_q || reg_ing_quiesce_q[p] || aw_dec_full_q[p]
                              || (aw_nc_count_q[p] >= NC_CNT_W'(NC_BURSTS_MAX))
                              || (reserved_q[p] == COUNT_W'(BQ_DEPTH)) || owed_block_s0[p]));
 
