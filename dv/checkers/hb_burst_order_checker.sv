@@ -3,27 +3,27 @@ module hb_burst_order_checker
   import hb_pkg::*;
   import hb_ingress_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic          [NUM_PORTS-1:0]         dev_awvalid,
-    input logic          [NUM_PORTS-1:0]         dev_awready,
-    input logic          [NUM_PORTS-1:0][   7:0] dev_awlen,
-    input logic          [NUM_PORTS-1:0]         dev_wvalid,
-    input logic          [NUM_PORTS-1:0]         dev_wready,
-    input logic          [NUM_PORTS-1:0]         dev_bvalid,
-    input logic          [NUM_PORTS-1:0]         dev_bready,
-    input logic                                  lb_trk_alloc_valid_s0,
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_PORTS-1:0] dev_awvalid,
+    input logic [NUM_PORTS-1:0] dev_awready,
+    input logic [NUM_PORTS-1:0][7:0] dev_awlen,
+    input logic [NUM_PORTS-1:0] dev_wvalid,
+    input logic [NUM_PORTS-1:0] dev_wready,
+    input logic [NUM_PORTS-1:0] dev_bvalid,
+    input logic [NUM_PORTS-1:0] dev_bready,
+    input logic lb_trk_alloc_valid_s0,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the port, entry, stream and B entry of a placement and the entry of a retire are used.
-    input trk_alloc_t                            lb_trk_alloc_s0,
-    input logic          [NUM_PORTS-1:0]         trk_lb_retire_valid_s0,
-    input retire_t       [NUM_PORTS-1:0]         trk_lb_retire_s0,
-    input logic          [NUM_PORTS-1:0]         trk_ing_retire_valid_s0,
-    input piece_retire_t [NUM_PORTS-1:0]         trk_ing_retire_s0,
+    input trk_alloc_t lb_trk_alloc_s0,
+    input logic [NUM_PORTS-1:0] trk_lb_retire_valid_s0,
+    input retire_t [NUM_PORTS-1:0] trk_lb_retire_s0,
+    input logic [NUM_PORTS-1:0] trk_ing_retire_valid_s0,
+    input piece_retire_t [NUM_PORTS-1:0] trk_ing_retire_s0,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic          [NUM_PORTS-1:0]         reg_ing_quiesce_q,
-    input logic          [NUM_PORTS-1:0]         aw_dec_full_q,  // a burst held in decode
-    input logic          [NUM_PORTS-1:0][NC_CNT_W-1:0] aw_nc_count_q  // non-coherent bursts admitted
+    input logic [NUM_PORTS-1:0] reg_ing_quiesce_q,
+    input logic [NUM_PORTS-1:0] aw_dec_full_q,  // a burst held in decode
+    input logic [NUM_PORTS-1:0][NC_CNT_W-1:0] aw_nc_count_q  // non-coherent bursts admitted
 );
 
   localparam int unsigned COUNT_W = BQ_IDX_W + 2;
@@ -40,22 +40,22 @@ module hb_burst_order_checker
   // B ENTRIES
   // Entries are handed out in AW acceptance order around a ring of BQ_DEPTH, and the device
   // takes the Bs in the same order, so the oldest reserved entry is the one the next B answers.
-  logic          [NUM_PORTS-1:0][BQ_IDX_W-1:0] bq_head_q;  // entry of the next B
-  logic          [NUM_PORTS-1:0][ COUNT_W-1:0] reserved_q;  // AW accepted, B not yet taken
-  logic          [NUM_PORTS-1:0]               aw_fire_s0;
-  logic          [NUM_PORTS-1:0]               b_fire_s0;
+  logic [NUM_PORTS-1:0][BQ_IDX_W-1:0] bq_head_q;  // entry of the next B
+  logic [NUM_PORTS-1:0][COUNT_W-1:0] reserved_q;  // AW accepted, B not yet taken
+  logic [NUM_PORTS-1:0] aw_fire_s0;
+  logic [NUM_PORTS-1:0] b_fire_s0;
 
   // AW ACCEPTANCE
-  logic          [NUM_PORTS-1:0][  OWED_W-1:0] owed_q;  // W beats owed to accepted AWs, signed
-  logic          [NUM_PORTS-1:0]               aw_waited_q;  // AW offered and not taken
-  logic                                        out_of_reset_q;  // the ready flop has left reset
-  logic          [NUM_PORTS-1:0]               owed_block_s0;
+  logic [NUM_PORTS-1:0][OWED_W-1:0] owed_q;  // W beats owed to accepted AWs, signed
+  logic [NUM_PORTS-1:0] aw_waited_q;  // AW offered and not taken
+  logic out_of_reset_q;  // the ready flop has left reset
+  logic [NUM_PORTS-1:0] owed_block_s0;
 
   // TRACKER ENTRIES
-  piece_shadow_t [  NUM_TRK-1:0]               piece_q;
-  logic          [NUM_PORTS-1:0]               head_live_s0;  // a piece of the B's burst is live
-  logic          [NUM_PORTS-1:0]               older_live_s0;  // the retiring piece has an older burst live
-  logic                                        alloc_reserved_s0;
+  piece_shadow_t [NUM_TRK-1:0] piece_q;
+  logic [NUM_PORTS-1:0] head_live_s0;  // a piece of the B's burst is live
+  logic [NUM_PORTS-1:0] older_live_s0;  // the retiring piece has an older burst live
+  logic alloc_reserved_s0;
 
   // Ring distance of a B entry from the oldest reserved one of its port
   function automatic logic [COUNT_W-1:0] age(input logic [BQ_IDX_W-1:0] bq,
@@ -103,10 +103,9 @@ module hb_burst_order_checker
   // the owed-beat limit. Its length is known only once it has been offered for a cycle.
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      owed_block_s0[p] = ($signed(owed_q[p]) > 0)
-          && !(aw_waited_q[p]
-               && ($signed(owed_q[p] + OWED_W'(dev_awlen[p]) + OWED_W'(1))
-                   <= $signed(OWED_W'(OWED_BEATS_MAX))));
+      owed_block_s0[p] = ($signed(owed_q[p]) > 0) &&
+          !(aw_waited_q[p] && ($signed(owed_q[p] + OWED_W'(dev_awlen[p]) + OWED_W'(1)) <=
+                               $signed(OWED_W'(OWED_BEATS_MAX))));
     end
   end
 
@@ -144,15 +143,18 @@ module hb_burst_order_checker
       for (int unsigned i = 0; i < NUM_TRK; i++) begin
         if (piece_q[i].live && (piece_q[i].port == PORT_IDX_W'(p))) begin
           if (piece_q[i].bq == bq_head_q[p]) head_live_s0[p] = 1'b1;
-          if ((piece_q[i].strict || retiring_strict || (piece_q[i].id == retiring_id))
-              && (age(piece_q[i].bq, bq_head_q[p]) < age(retiring_bq, bq_head_q[p]))) begin
+          if ((piece_q[i].strict || retiring_strict || (piece_q[i].id == retiring_id)) && (age(
+                  piece_q[i].bq, bq_head_q[p]
+              ) < age(
+                  retiring_bq, bq_head_q[p]
+              ))) begin
             older_live_s0[p] = 1'b1;
           end
         end
       end
     end
-    alloc_reserved_s0 = age(lb_trk_alloc_s0.piece.bq, bq_head_q[lb_trk_alloc_s0.port])
-                      < reserved_q[lb_trk_alloc_s0.port];
+    alloc_reserved_s0 = age(lb_trk_alloc_s0.piece.bq, bq_head_q[lb_trk_alloc_s0.port]) <
+        reserved_q[lb_trk_alloc_s0.port];
   end
 
   // B ENTRY COUNT
@@ -177,8 +179,7 @@ module hb_burst_order_checker
                              || (reserved_q[p] == COUNT_W'(BQ_DEPTH)) || owed_block_s0[p]));
 
     b_reserved_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        dev_bvalid[p] |-> (reserved_q[p] != '0));
+    assert property (@(posedge clk) disable iff (!rst_n) dev_bvalid[p] |-> (reserved_q[p] != '0));
 
     // A piece retires only once every piece of the older bursts of its stream has retired.
     retire_after_older_bursts_a :
@@ -202,27 +203,27 @@ module hb_burst_order_checker
 endmodule
 
 bind hb_iocb hb_burst_order_checker u_hb_burst_order_checker (
-    .clk                    (clk),
-    .rst_n                  (rst_sync_n),
-    .dev_awvalid            (dev_awvalid),
-    .dev_awready            (dev_awready),
-    .dev_awlen              (dev_awlen),
-    .dev_wvalid             (dev_wvalid),
-    .dev_wready             (dev_wready),
-    .dev_bvalid             (dev_bvalid),
-    .dev_bready             (dev_bready),
-    .lb_trk_alloc_valid_s0  (lb_trk_alloc_valid_s0),
-    .lb_trk_alloc_s0        (lb_trk_alloc_s0),
-    .trk_lb_retire_valid_s0 (trk_lb_retire_valid_s0),
-    .trk_lb_retire_s0       (trk_lb_retire_s0),
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .dev_awvalid(dev_awvalid),
+    .dev_awready(dev_awready),
+    .dev_awlen(dev_awlen),
+    .dev_wvalid(dev_wvalid),
+    .dev_wready(dev_wready),
+    .dev_bvalid(dev_bvalid),
+    .dev_bready(dev_bready),
+    .lb_trk_alloc_valid_s0(lb_trk_alloc_valid_s0),
+    .lb_trk_alloc_s0(lb_trk_alloc_s0),
+    .trk_lb_retire_valid_s0(trk_lb_retire_valid_s0),
+    .trk_lb_retire_s0(trk_lb_retire_s0),
     .trk_ing_retire_valid_s0(trk_ing_retire_valid_s0),
-    .trk_ing_retire_s0      (trk_ing_retire_s0),
-    .reg_ing_quiesce_q      (reg_ing_quiesce_q),
-    .aw_dec_full_q          ({
+    .trk_ing_retire_s0(trk_ing_retire_s0),
+    .reg_ing_quiesce_q(reg_ing_quiesce_q),
+    .aw_dec_full_q({
       u_ingress.g_port[1].u_port.u_aw.aw_port_dec_full_q,
       u_ingress.g_port[0].u_port.u_aw.aw_port_dec_full_q
     }),
-    .aw_nc_count_q          ({
+    .aw_nc_count_q({
       u_ingress.g_port[1].u_port.u_aw.nc_count_q, u_ingress.g_port[0].u_port.u_aw.nc_count_q
     })
 );

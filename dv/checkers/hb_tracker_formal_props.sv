@@ -78,15 +78,15 @@ module hb_tracker_formal_props
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    alloc_view_s0        = '0;
-    alloc_view_s0.live   = 1'b1;
-    alloc_view_s0.port   = lb_trk_alloc_s0.port;
-    alloc_view_s0.id     = lb_trk_alloc_s0.piece.id;
-    alloc_view_s0.strict = lb_trk_alloc_s0.piece.strict;
+    alloc_view_s0          = '0;
+    alloc_view_s0.live     = 1'b1;
+    alloc_view_s0.port     = lb_trk_alloc_s0.port;
+    alloc_view_s0.id       = lb_trk_alloc_s0.piece.id;
+    alloc_view_s0.strict   = lb_trk_alloc_s0.piece.strict;
     alloc_view_s0.coherent = lb_trk_alloc_s0.piece.coherent;
-    alloc_view_s0.line   = lb_trk_alloc_s0.line;
-    alloc_view_s0.last   = lb_trk_alloc_s0.piece.last;
-    alloc_view_s0.open   = ~lb_trk_alloc_s0.piece.last;
+    alloc_view_s0.line     = lb_trk_alloc_s0.line;
+    alloc_view_s0.last     = lb_trk_alloc_s0.piece.last;
+    alloc_view_s0.open     = ~lb_trk_alloc_s0.piece.last;
   end
 
   // SHADOW EVENTS
@@ -200,13 +200,13 @@ module hb_tracker_formal_props
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_q <= '0;
-      older_q  <= '0;
-      wait_q   <= '0;
+      older_q <= '0;
+      wait_q <= '0;
       sibling_q <= '0;
     end else begin
       shadow_q <= shadow_d;
-      older_q  <= older_d;
-      wait_q   <= wait_d;
+      older_q <= older_d;
+      wait_q <= wait_d;
       sibling_q <= sibling_d;
     end
   end

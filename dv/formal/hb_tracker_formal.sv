@@ -34,63 +34,63 @@ module hb_tracker_formal
   } shadow_t;
 
   // DUT OUTPUTS
-  logic                                      trk_lb_free_valid_q;
-  logic       [TRK_IDX_W-1:0]                trk_lb_free_idx_q;
-  logic       [NUM_PORTS-1:0]                trk_lb_retire_valid_s0;
-  retire_t    [NUM_PORTS-1:0]                trk_lb_retire_s0;
-  logic       [NUM_PORTS-1:0]                trk_ing_retire_valid_s0;
-  piece_retire_t [NUM_PORTS-1:0]             trk_ing_retire_s0;
-  logic       [NUM_LINES-1:0]                trk_lb_line_head_s0;
-  logic       [NUM_LINES-1:0]                trk_lb_line_ready_s0;
-  logic       [NUM_LINES-1:0]                trk_lb_line_data_done_s0;
-  logic       [NUM_LINES-1:0]                trk_lb_rack_hold_s0;
-  logic       [NUM_PORTS-1:0]                trk_reg_port_busy_s0;
-  logic       [NUM_PORTS-1:0]                trk_reg_drop_sticky_q;
-  err_event_t                                trk_reg_err_q;
+  logic trk_lb_free_valid_q;
+  logic [TRK_IDX_W-1:0] trk_lb_free_idx_q;
+  logic [NUM_PORTS-1:0] trk_lb_retire_valid_s0;
+  retire_t [NUM_PORTS-1:0] trk_lb_retire_s0;
+  logic [NUM_PORTS-1:0] trk_ing_retire_valid_s0;
+  piece_retire_t [NUM_PORTS-1:0] trk_ing_retire_s0;
+  logic [NUM_LINES-1:0] trk_lb_line_head_s0;
+  logic [NUM_LINES-1:0] trk_lb_line_ready_s0;
+  logic [NUM_LINES-1:0] trk_lb_line_data_done_s0;
+  logic [NUM_LINES-1:0] trk_lb_rack_hold_s0;
+  logic [NUM_PORTS-1:0] trk_reg_port_busy_s0;
+  logic [NUM_PORTS-1:0] trk_reg_drop_sticky_q;
+  err_event_t trk_reg_err_q;
 
   // SHADOW STATE
-  logic                                      init_q = 1'b1;
-  shadow_t    [  NUM_TRK-1:0]                shadow_q;
-  shadow_t    [  NUM_TRK-1:0]                shadow_d;
-  trk_vec_t   [  NUM_TRK-1:0]                older_q;  // row i holds the entries placed before i
-  trk_vec_t   [  NUM_TRK-1:0]                older_d;
-  trk_vec_t   [  NUM_TRK-1:0]                sibling_q;  // row i holds the older pieces of its burst
-  trk_vec_t   [  NUM_TRK-1:0]                sibling_d;
-  logic       [  NUM_TRK-1:0][   WAIT_W-1:0] wait_q;
-  logic       [  NUM_TRK-1:0][   WAIT_W-1:0] wait_d;
-  logic       [NUM_LINES-1:0]                line_err_prev_q;
+  logic init_q = 1'b1;
+  shadow_t [NUM_TRK-1:0] shadow_q;
+  shadow_t [NUM_TRK-1:0] shadow_d;
+  trk_vec_t [NUM_TRK-1:0] older_q;  // row i holds the entries placed before i
+  trk_vec_t [NUM_TRK-1:0] older_d;
+  trk_vec_t [NUM_TRK-1:0] sibling_q;  // row i holds the older pieces of its burst
+  trk_vec_t [NUM_TRK-1:0] sibling_d;
+  logic [NUM_TRK-1:0][WAIT_W-1:0] wait_q;
+  logic [NUM_TRK-1:0][WAIT_W-1:0] wait_d;
+  logic [NUM_LINES-1:0] line_err_prev_q;
 
   // EVENTS OF THIS CYCLE
-  trk_vec_t                                  alloc_onehot_s0;
-  trk_vec_t                                  retire_onehot_s0;
-  trk_vec_t                                  drop_stream_s0;
-  trk_vec_t                                  shadow_live_s0;
-  trk_vec_t                                  alloc_stream_drop_s0;
-  trk_vec_t                                  alloc_sibling_s0;
-  trk_vec_t                                  word_done_s0;
-  trk_vec_t                                  word_err_s0;
-  trk_vec_t                                  progress_s0;
-  logic       [NUM_PORTS-1:0][TRK_IDX_W-1:0] retire_idx_s0;
+  trk_vec_t alloc_onehot_s0;
+  trk_vec_t retire_onehot_s0;
+  trk_vec_t drop_stream_s0;
+  trk_vec_t shadow_live_s0;
+  trk_vec_t alloc_stream_drop_s0;
+  trk_vec_t alloc_sibling_s0;
+  trk_vec_t word_done_s0;
+  trk_vec_t word_err_s0;
+  trk_vec_t progress_s0;
+  logic [NUM_PORTS-1:0][TRK_IDX_W-1:0] retire_idx_s0;
 
   // VIOLATIONS
-  logic                                      order_bad_s0;
-  logic                                      once_bad_s0;
-  logic                                      lost_bad_s0;
-  logic                                      port_bad_s0;
-  logic                                      poison_bad_s0;
-  logic                                      place_bad_s0;
-  logic                                      data_bad_s0;
-  logic                                      progress_bad_s0;
-  logic                                      report_bad_s0;
-  logic                                      order_bad_q;
-  logic                                      once_bad_q;
-  logic                                      lost_bad_q;
-  logic                                      port_bad_q;
-  logic                                      poison_bad_q;
-  logic                                      place_bad_q;
-  logic                                      data_bad_q;
-  logic                                      progress_bad_q;
-  logic                                      report_bad_q;
+  logic order_bad_s0;
+  logic once_bad_s0;
+  logic lost_bad_s0;
+  logic port_bad_s0;
+  logic poison_bad_s0;
+  logic place_bad_s0;
+  logic data_bad_s0;
+  logic progress_bad_s0;
+  logic report_bad_s0;
+  logic order_bad_q;
+  logic once_bad_q;
+  logic lost_bad_q;
+  logic port_bad_q;
+  logic poison_bad_q;
+  logic place_bad_q;
+  logic data_bad_q;
+  logic progress_bad_q;
+  logic report_bad_q;
 
   hb_tracker u_dut (
       .clk                     (clk),
@@ -212,9 +212,8 @@ module hb_tracker_formal
     end
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
       shadow_live_s0[i] = shadow_q[i].live;
-      alloc_stream_drop_s0[i] = waits_for(
-          shadow_q[i], alloc_view(lb_trk_alloc_s0), alloc_sibling_s0[i]
-      ) &
+      alloc_stream_drop_s0[i] =
+          waits_for(shadow_q[i], alloc_view(lb_trk_alloc_s0), alloc_sibling_s0[i]) &
           (shadow_q[i].must_drop | (retire_onehot_s0[i] & lb_trk_line_err_q[shadow_q[i].line]));
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         if (trk_lb_retire_valid_s0[p] && trk_lb_retire_s0[p].drop

@@ -111,8 +111,8 @@ class tb_stimulus;
   function void drain_b();
     for (int p = 0; p < NUM_PORTS; p++) begin
       int unsigned b = bq_head[p] % BQ_DEPTH;
-      if (bq_head[p] != bq_tail[p] && bq_closed[p][b] && bq_live[p][b] == 0
-          && (draining || rng.chance(b_drain_rate))) begin
+      bit ready = draining || rng.chance(b_drain_rate);
+      if (ready && bq_head[p] != bq_tail[p] && bq_closed[p][b] && bq_live[p][b] == 0) begin
         bq_reserved[p][b] = 0;
         bq_head[p]++;
         bursts_done++;
@@ -205,8 +205,8 @@ class tb_stimulus;
         data_words[p].push_back(rng.range(1, WORDS_PER_LINE));
         data_err[p].push_back(s.alloc.piece.last && rng.chance(burst_err_rate));
         if (s.alloc.piece.last) begin
-          open[p]          = 0;
-          bq_closed[p][b]  = 1;
+          open[p]         = 0;
+          bq_closed[p][b] = 1;
         end
       end
     end

@@ -11,22 +11,22 @@ module tb_tracker;
   localparam int unsigned WATCHDOG_CYCLES = 40000;
 
   // CLOCK, RESET AND DUT
-  logic                       clk;
-  logic                       rst_n;
-  trk_stim_t                  stim_q;
-  logic                       trk_lb_free_valid_q;
-  logic       [TRK_IDX_W-1:0] trk_lb_free_idx_q;
-  logic       [NUM_PORTS-1:0] trk_lb_retire_valid_s0;
-  retire_t    [NUM_PORTS-1:0] trk_lb_retire_s0;
+  logic                          clk;
+  logic                          rst_n;
+  trk_stim_t                     stim_q;
+  logic                          trk_lb_free_valid_q;
+  logic          [TRK_IDX_W-1:0] trk_lb_free_idx_q;
+  logic          [NUM_PORTS-1:0] trk_lb_retire_valid_s0;
+  retire_t       [NUM_PORTS-1:0] trk_lb_retire_s0;
   logic          [NUM_PORTS-1:0] trk_ing_retire_valid_s0;
   piece_retire_t [NUM_PORTS-1:0] trk_ing_retire_s0;
-  logic       [NUM_LINES-1:0] trk_lb_line_head_s0;
-  logic       [NUM_LINES-1:0] trk_lb_line_ready_s0;
-  logic       [NUM_LINES-1:0] trk_lb_line_data_done_s0;
-  logic       [NUM_LINES-1:0] trk_lb_rack_hold_s0;
-  logic       [NUM_PORTS-1:0] trk_reg_port_busy_s0;
-  logic       [NUM_PORTS-1:0] trk_reg_drop_sticky_q;
-  err_event_t                 trk_reg_err_q;
+  logic          [NUM_LINES-1:0] trk_lb_line_head_s0;
+  logic          [NUM_LINES-1:0] trk_lb_line_ready_s0;
+  logic          [NUM_LINES-1:0] trk_lb_line_data_done_s0;
+  logic          [NUM_LINES-1:0] trk_lb_rack_hold_s0;
+  logic          [NUM_PORTS-1:0] trk_reg_port_busy_s0;
+  logic          [NUM_PORTS-1:0] trk_reg_drop_sticky_q;
+  err_event_t                    trk_reg_err_q;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -154,9 +154,9 @@ module tb_tracker;
     return s;
   endfunction
 
-  function automatic trk_stim_t place(int unsigned port, int unsigned id, bit strict,
-                                      bit coherent, int unsigned line, int unsigned lo,
-                                      int unsigned hi, bit last);
+  function automatic trk_stim_t place(int unsigned port, int unsigned id, bit strict, bit coherent,
+                                      int unsigned line, int unsigned lo, int unsigned hi,
+                                      bit last);
     trk_stim_t s = idle();
     if (!burst_open[port]) begin
       directed_burst++;
@@ -186,9 +186,9 @@ module tb_tracker;
   endtask
 
   // Places the next piece of a burst on a port, whole lines
-  task automatic place_burst_piece(input int unsigned port, input int unsigned id,
-                                   input bit strict, input bit coherent, input int unsigned line,
-                                   input bit last, output int unsigned trk);
+  task automatic place_burst_piece(input int unsigned port, input int unsigned id, input bit strict,
+                                   input bit coherent, input int unsigned line, input bit last,
+                                   output int unsigned trk);
     step(place(port, id, strict, coherent, line, 0, LINE_BYTES - 1, last));
     trk = placed_trk;
   endtask
@@ -472,25 +472,25 @@ module tb_tracker;
     directed_burst     = 32'h8000_0000;
     foreach (directed_bq[p]) directed_bq[p] = 0;
     foreach (burst_open[p]) burst_open[p] = 0;
-    model              = new();
-    stimulus           = new(seed);
-    stim_q             = '0;
-    rst_n              = 1'b0;
+    model    = new();
+    stimulus = new(seed);
+    stim_q   = '0;
+    rst_n    = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
 
     case (test_name)
-      "random": test_random();
+      "random":          test_random();
       "random_errors": begin
         stimulus.line_err_rate = 20;
         test_random();
       end
       "random_full": begin
         // slow ownership and data keep every entry busy
-        stimulus.own_rate   = 2;
+        stimulus.own_rate = 2;
         stimulus.alloc_rate = 95;
-        stimulus.data_rate  = 50;
+        stimulus.data_rate = 50;
         stimulus.lines_used = 16;
         stimulus.line_err_rate = 0;
         test_random();
@@ -503,21 +503,20 @@ module tb_tracker;
         stimulus.lines_used       = 16;
         test_random();
       end
-      "dr4":    test_dr4();
-      "dr10":   test_dr10();
-      "sticky": test_sticky();
+      "dr4":             test_dr4();
+      "dr10":            test_dr10();
+      "sticky":          test_sticky();
       "steal_rerequest": test_steal_rerequest();
-      "nc_burst": test_nc_burst();
-      "nc_drop": test_nc_drop();
-      default:  fail("unknown test");
+      "nc_burst":        test_nc_burst();
+      "nc_drop":         test_nc_drop();
+      default:           fail("unknown test");
     endcase
     drain();
     if (model.alloc_count == 0) fail("nothing placed");
     if (model.nc_retire_count == 0) fail("no non-coherent entry retired");
     if (test_name.substr(0, 5) == "random" && model.nc_retire_count == model.retire_count)
       fail("no coherent entry retired");
-    if (test_name == "random_nc" && stimulus.bq_full_cycles == 0)
-      fail("B entries never ran out");
+    if (test_name == "random_nc" && stimulus.bq_full_cycles == 0) fail("B entries never ran out");
     if (test_name.substr(0, 5) == "random" && model.early_nc_count == 0)
       fail("no non-coherent piece retired ahead of an older piece of its burst");
     $display("TEST PASSED %s", test_name);

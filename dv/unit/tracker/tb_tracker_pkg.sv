@@ -22,19 +22,19 @@ package tb_tracker_pkg;
 
   // ONE CYCLE OF TRACKER OUTPUTS
   typedef struct packed {
-    logic                    free_valid;
-    logic [TRK_IDX_W-1:0]    free_idx;
-    logic [NUM_PORTS-1:0]    retire_valid;
-    retire_t [NUM_PORTS-1:0] retire;
-    logic [NUM_PORTS-1:0]    report_valid;
+    logic                          free_valid;
+    logic [TRK_IDX_W-1:0]          free_idx;
+    logic [NUM_PORTS-1:0]          retire_valid;
+    retire_t [NUM_PORTS-1:0]       retire;
+    logic [NUM_PORTS-1:0]          report_valid;
     piece_retire_t [NUM_PORTS-1:0] report;
-    logic [NUM_LINES-1:0]    head;
-    logic [NUM_LINES-1:0]    ready;
-    logic [NUM_LINES-1:0]    datadone;
-    logic [NUM_LINES-1:0]    rack_hold;
-    logic [NUM_PORTS-1:0]    port_busy;
-    logic [NUM_PORTS-1:0]    drop_sticky;
-    err_event_t              err;
+    logic [NUM_LINES-1:0]          head;
+    logic [NUM_LINES-1:0]          ready;
+    logic [NUM_LINES-1:0]          datadone;
+    logic [NUM_LINES-1:0]          rack_hold;
+    logic [NUM_PORTS-1:0]          port_busy;
+    logic [NUM_PORTS-1:0]          drop_sticky;
+    err_event_t                    err;
   } trk_obs_t;
 
   `include "tb_rng.svh"
