@@ -27,14 +27,12 @@ module hb_tracker
     input logic [NUM_LINES-1:0] lb_trk_line_err_q,
     input logic [NUM_LINES-1:0] lb_trk_owned_set_q,
 
-    // RETIRE AND B
-    output logic    [NUM_PORTS-1:0] trk_lb_retire_valid_s0,
-    output retire_t [NUM_PORTS-1:0] trk_lb_retire_s0,
-    output logic    [NUM_PORTS-1:0][NUM_LINES-1:0] trk_lb_retire_lines_s0,
-    output logic    [NUM_PORTS-1:0] trk_ing_b_valid_s0,
-    output bresp_t  [NUM_PORTS-1:0] trk_ing_b_s0,
-    output logic    [NUM_PORTS-1:0] trk_ing_nc_retire_s0,
-    input  logic    [NUM_PORTS-1:0] ing_trk_b_credit_q,
+    // RETIRE
+    output logic          [NUM_PORTS-1:0]                trk_lb_retire_valid_s0,
+    output retire_t       [NUM_PORTS-1:0]                trk_lb_retire_s0,
+    output logic          [NUM_PORTS-1:0][NUM_LINES-1:0] trk_lb_retire_lines_s0,
+    output logic          [NUM_PORTS-1:0]                trk_ing_retire_valid_s0,
+    output piece_retire_t [NUM_PORTS-1:0]                trk_ing_retire_s0,
 
     // PER-LINE STATUS
     output logic [NUM_LINES-1:0] trk_lb_line_head_s0,
@@ -69,7 +67,6 @@ module hb_tracker
   trk_vec_t                                    commit_ok_s0;
   trk_vec_t                                    line_err_s0;
   trk_vec_t                                    owned_set_s0;
-  trk_vec_t                                    b_credit_s0;
   trk_vec_t                                    eligible_s0;
   trk_vec_t   [NUM_PORTS-1:0]                  port_member_s0;
 
@@ -83,9 +80,12 @@ module hb_tracker
 
   // ALLOCATION
   trk_vec_t                                    alloc_onehot_s0;
+  trk_vec_t                                    alloc_sibling_s0;
   trk_vec_t                                    alloc_related_s0;
   trk_vec_t                                    alloc_row_s0;
   logic                                        alloc_sticky_hit_s0;
+  logic                                        alloc_open_s0;
+  logic                                        alloc_exempt_s0;
   logic                                        alloc_poison_s0;
   trk_entry_t                                  alloc_entry_s0;
 
@@ -105,6 +105,14 @@ module hb_tracker
   logic       [NUM_PORTS-1:0]                  drop_sticky_d;
   logic                                        sticky_en_s0;
 
+  // BURST BEING PLACED
+  logic       [NUM_PORTS-1:0]                  open_valid_q;
+  logic       [NUM_PORTS-1:0][   BQ_IDX_W-1:0] open_bq_q;
+  logic       [NUM_PORTS-1:0]                  open_clean_q;
+  logic       [NUM_PORTS-1:0]                  open_clean_d;
+  logic       [NUM_PORTS-1:0]                  open_dep_poison_s0;
+  logic       [NUM_PORTS-1:0]                  open_en_s0;
+
   // FREE ENTRY AND ERROR EVENT
   trk_vec_t                                    live_next_s0;
   logic                                        free_valid_d;
@@ -123,7 +131,6 @@ module hb_tracker
       commit_ok_s0[i]   = |(line_onehot_s0[i] & lb_trk_commit_ok_q);
       line_err_s0[i]    = |(line_onehot_s0[i] & lb_trk_line_err_q);
       owned_set_s0[i]   = |(line_onehot_s0[i] & lb_trk_owned_set_q);
-      b_credit_s0[i]    = ing_trk_b_credit_q[entry_q[i].port];
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         port_member_s0[p][i] = entry_q[i].valid & (entry_q[i].port == PORT_IDX_W'(p));
       end
@@ -138,8 +145,7 @@ module hb_tracker
   always_comb begin
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
       eligible_s0[i] = live_s0[i] & data_done_s0[i] & row_clear_s0[i]
-                     & (poisoned_s0[i] | (commit_ok_s0[i] & ~line_err_s0[i]))
-                     & (~entry_q[i].last | b_credit_s0[i]);
+                     & (poisoned_s0[i] | (commit_ok_s0[i] & ~line_err_s0[i]));
     end
   end
 
@@ -175,7 +181,7 @@ module hb_tracker
     end
   end
 
-  // RETIRE AND B OUTPUTS
+  // RETIRE OUTPUTS
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       picked_s0[p] = entry_q[pick_idx_s0[p]];
@@ -187,19 +193,22 @@ module hb_tracker
           byte_hi: picked_s0[p].byte_hi,
           drop: picked_s0[p].poisoned
       };
-      trk_ing_b_valid_s0[p] = pick_valid_s0[p] & picked_s0[p].last;
-      trk_ing_nc_retire_s0[p] = pick_valid_s0[p] & ~picked_s0[p].coherent;
-      trk_ing_b_s0[p].id = picked_s0[p].id;
-      trk_ing_b_s0[p].resp      = (picked_s0[p].poisoned | picked_s0[p].burst_err) ? RESP_SLVERR
-                                                                                   : RESP_OKAY;
+      trk_ing_retire_valid_s0[p] = pick_valid_s0[p];
+      trk_ing_retire_s0[p].bq = picked_s0[p].bq;
+      trk_ing_retire_s0[p].err = picked_s0[p].poisoned | picked_s0[p].burst_err;
     end
   end
 
   // ALLOCATION
+  // The pieces of one non-coherent burst do not wait for each other. Live entries of a port
+  // with the same B entry belong to one burst, since the entry is reused only after its B.
   always_comb begin
     for (int unsigned i = 0; i < NUM_TRK; i++) begin
+      alloc_sibling_s0[i] = ~lb_trk_alloc_s0.piece.coherent
+                          & (entry_q[i].bq == lb_trk_alloc_s0.piece.bq);
       alloc_related_s0[i] = live_s0[i]
                           & (entry_q[i].port == lb_trk_alloc_s0.port)
+                          & ~alloc_sibling_s0[i]
                           & (lb_trk_alloc_s0.piece.strict | entry_q[i].strict
                              | (entry_q[i].id == lb_trk_alloc_s0.piece.id));
     end
@@ -209,9 +218,18 @@ module hb_tracker
   assign alloc_row_s0 = alloc_related_s0 & ~retire_onehot_s0;
   assign alloc_onehot_s0 = lb_trk_alloc_valid_s0 ? (trk_vec_t'(1) << lb_trk_alloc_s0.trk) : '0;
 
-  assign alloc_sticky_hit_s0 = port_sticky_q[lb_trk_alloc_s0.port]
-                             | id_sticky_q[lb_trk_alloc_s0.port][lb_trk_alloc_s0.piece.id]
-                             | (lb_trk_alloc_s0.piece.strict & |id_sticky_q[lb_trk_alloc_s0.port]);
+  // A later piece of a non-coherent burst skips the stream mark while nothing ordered ahead
+  // of its burst was dropped, since a mark set by a failed sibling must not drop it.
+  assign alloc_open_s0 = open_valid_q[lb_trk_alloc_s0.port]
+                       & (open_bq_q[lb_trk_alloc_s0.port] == lb_trk_alloc_s0.piece.bq);
+  assign alloc_exempt_s0 = ~lb_trk_alloc_s0.piece.coherent & alloc_open_s0
+                         & open_clean_q[lb_trk_alloc_s0.port];
+
+  assign alloc_sticky_hit_s0 = ~alloc_exempt_s0
+                             & (port_sticky_q[lb_trk_alloc_s0.port]
+                                | id_sticky_q[lb_trk_alloc_s0.port][lb_trk_alloc_s0.piece.id]
+                                | (lb_trk_alloc_s0.piece.strict
+                                   & |id_sticky_q[lb_trk_alloc_s0.port]));
 
   // Poisoned entries that retire in this cycle still count, since the new row loses them.
   assign alloc_poison_s0 = alloc_sticky_hit_s0
@@ -224,11 +242,10 @@ module hb_tracker
     alloc_entry_s0.port     = lb_trk_alloc_s0.port;
     alloc_entry_s0.id       = lb_trk_alloc_s0.piece.id;
     alloc_entry_s0.strict   = lb_trk_alloc_s0.piece.strict;
-    alloc_entry_s0.coherent = lb_trk_alloc_s0.piece.coherent;
+    alloc_entry_s0.bq       = lb_trk_alloc_s0.piece.bq;
     alloc_entry_s0.line     = lb_trk_alloc_s0.line;
     alloc_entry_s0.byte_lo  = lb_trk_alloc_s0.piece.byte_lo;
     alloc_entry_s0.byte_hi  = lb_trk_alloc_s0.piece.byte_hi;
-    alloc_entry_s0.last     = lb_trk_alloc_s0.piece.last;
     alloc_entry_s0.poisoned = alloc_poison_s0;
   end
 
@@ -303,6 +320,45 @@ module hb_tracker
     end else begin
       for (int unsigned i = 0; i < NUM_TRK; i++) begin
         if (dep_en_s0[i]) dep_q[i] <= dep_d[i];
+      end
+    end
+  end
+
+  // BURST BEING PLACED
+  // Pieces of a port are placed in burst order, so one burst per port is open between its
+  // first and last piece. It stays clean while no piece of it took poison from its row.
+  always_comb begin
+    open_dep_poison_s0 = '0;
+    for (int unsigned i = 0; i < NUM_TRK; i++) begin
+      if (live_s0[i] && (entry_q[i].bq == open_bq_q[entry_q[i].port])
+          && |(dep_q[i] & poisoned_s0)) begin
+        open_dep_poison_s0[entry_q[i].port] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      open_en_s0[p] = lb_trk_alloc_valid_s0 && (lb_trk_alloc_s0.port == PORT_IDX_W'(p));
+      if (open_en_s0[p] && !alloc_open_s0) open_clean_d[p] = !alloc_poison_s0;
+      else
+        open_clean_d[p] = open_clean_q[p] && !open_dep_poison_s0[p]
+                          && !(open_en_s0[p] && alloc_poison_s0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid_q <= '0;
+      open_bq_q    <= '0;
+      open_clean_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (open_en_s0[p]) begin
+          open_valid_q[p] <= !lb_trk_alloc_s0.piece.last;
+          open_bq_q[p]    <= lb_trk_alloc_s0.piece.bq;
+        end
+        if (open_en_s0[p] || open_dep_poison_s0[p]) open_clean_q[p] <= open_clean_d[p];
       end
     end
   end
