@@ -370,8 +370,14 @@ Eviction
 --------
 
 An owned line whose 64 bytes have all been written by committed writes,
-with nothing pending, queues its WriteBack request at once. Any other owned
-line closes when:
+with nothing pending, queues its WriteBack request at once, unless a
+coherent piece waiting in allocation hits it. That piece merges as soon as
+it is placed, and writing the line back first would cost an ownership round
+trip of about 90 cycles. A held line can still be closed, and any of the
+reasons below sends it through closing to its WriteBack. A closed line is
+never held, because a read or drain that closed it would otherwise wait for
+the piece while the piece waits for the line. A non-coherent piece waits for
+the release and holds nothing. Any other owned line closes when:
 
 * it has had no placement and no commit for ``EVICT.IDLE_CYCLES`` cycles in
   the owned state (0 disables this). The counter restarts one cycle after

@@ -33,7 +33,10 @@ module hb_lb_alloc
     output place_event_t alloc_line_place_s0,
 
     // LINES IN THE WAY OF A NON-COHERENT PIECE
-    output logic [NUM_LINES-1:0] alloc_evict_close_s0
+    output logic [NUM_LINES-1:0] alloc_evict_close_s0,
+
+    // LINES A WAITING COHERENT PIECE WILL MERGE INTO
+    output logic [NUM_LINES-1:0] alloc_evict_hold_s0
 );
 
   // PER-LINE CLASSES
@@ -65,7 +68,7 @@ module hb_lb_alloc
     end
   end
 
-  // LOOKUP AND DECISION PER PORT
+  // LOOKUP PER PORT
   logic [NUM_PORTS-1:0][LINE_BYTES-1:0] span_s0;
   logic [NUM_PORTS-1:0][ NUM_LINES-1:0] coh_hit_s0;
   logic [NUM_PORTS-1:0][ NUM_LINES-1:0] nc_hit_s0;
@@ -94,6 +97,16 @@ module hb_lb_alloc
         addr_match = held_s0[l] && (line_all_tag_q[l].line_addr == ing_lb_piece_q[p].line_addr);
         coh_hit_s0[p][l] = addr_match && line_all_tag_q[l].coherent;
         nc_hit_s0[p][l] = addr_match && !line_all_tag_q[l].coherent;
+      end
+    end
+  end
+
+  // DECISION PER PORT
+  // The hits feed the eviction hold-back and so mergeable_s0. The decision
+  // sits in a block of its own to keep the two apart in simulation.
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned l = 0; l < NUM_LINES; l++) begin
         merge_hit_s0[p][l] = coh_hit_s0[p][l] && mergeable_s0[l]
             && ((line_all_span_q[l] & span_s0[p]) == '0);
       end
@@ -124,6 +137,18 @@ module hb_lb_alloc
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       if (ing_lb_piece_valid_q[p] && !ing_lb_piece_q[p].coherent) begin
         alloc_evict_close_s0 |= coh_hit_s0[p];
+      end
+    end
+  end
+
+  // A coherent piece that hits a coherent line merges once the line's
+  // uncommitted bytes are gone, so that line keeps its WriteBack back. A
+  // non-coherent piece waits for the release instead and holds nothing.
+  always_comb begin
+    alloc_evict_hold_s0 = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (ing_lb_piece_valid_q[p] && ing_lb_piece_q[p].coherent && (nc_hit_s0[p] == '0)) begin
+        alloc_evict_hold_s0 |= coh_hit_s0[p];
       end
     end
   end

@@ -13,6 +13,7 @@ module hb_lb_evict
     input logic [NUM_LINES-1:0] line_all_written_full_s0,
     input logic [NUM_LINES-1:0] line_evict_activity_s0,  // placement or commit this cycle
     input logic [NUM_LINES-1:0] alloc_evict_close_s0,
+    input logic [NUM_LINES-1:0] alloc_evict_hold_s0,
     input logic [NUM_LINES-1:0] line_all_rd_close_q,
 
     // TRACKER STATUS AND SETTINGS
@@ -66,13 +67,18 @@ module hb_lb_evict
   end
 
   // WRITE ELIGIBILITY
+  // A full line that a waiting coherent piece targets is held back, because
+  // writing it back and taking it again costs a whole ownership round trip.
+  // It stays closable, so any close reason still sends it through CLOSING to
+  // its WriteBack and a read or drain never waits on the piece.
   logic [NUM_LINES-1:0] owned_s0;
+  logic [NUM_LINES-1:0] full_s0;
 
   always_comb begin
     for (int unsigned l = 0; l < NUM_LINES; l++) begin
       owned_s0[l] = (line_all_state_q[l] == LINE_OWNED);
-      evict_alloc_wb_ready_s0[l] = owned_s0[l] && line_all_span_empty_s0[l]
-          && line_all_written_full_s0[l];
+      full_s0[l] = owned_s0[l] && line_all_span_empty_s0[l] && line_all_written_full_s0[l];
+      evict_alloc_wb_ready_s0[l] = full_s0[l] && !alloc_evict_hold_s0[l];
       evict_wrq_want_s0[l] = evict_alloc_wb_ready_s0[l]
           || ((line_all_state_q[l] == LINE_CLOSING) && line_all_span_empty_s0[l])
           || ((line_all_state_q[l] == LINE_NC_WAIT) && !line_all_span_empty_s0[l]

@@ -114,6 +114,7 @@ module hb_line_buffer
 
   // ALLOCATION
   logic         [NUM_LINES-1:0] alloc_evict_close_s0;
+  logic         [NUM_LINES-1:0] alloc_evict_hold_s0;
   logic                         alloc_line_place_valid_s0;
   place_event_t                 alloc_line_place_s0;
   logic         [NUM_LINES-1:0] evict_alloc_wb_ready_s0;
@@ -137,7 +138,8 @@ module hb_line_buffer
       .rdp_lb_wait_q            (rdp_lb_wait_q),
       .alloc_line_place_valid_s0(alloc_line_place_valid_s0),
       .alloc_line_place_s0      (alloc_line_place_s0),
-      .alloc_evict_close_s0     (alloc_evict_close_s0)
+      .alloc_evict_close_s0     (alloc_evict_close_s0),
+      .alloc_evict_hold_s0      (alloc_evict_hold_s0)
   );
 
   // LINE DATA
@@ -175,6 +177,7 @@ module hb_line_buffer
       .line_all_written_full_s0(line_all_written_full_s0),
       .line_evict_activity_s0  (line_evict_activity_s0),
       .alloc_evict_close_s0    (alloc_evict_close_s0),
+      .alloc_evict_hold_s0     (alloc_evict_hold_s0),
       .line_all_rd_close_q     (line_all_rd_close_q),
       .trk_lb_line_ready_s0    (trk_lb_line_ready_s0),
       .reg_lb_close_windows_q  (reg_lb_close_windows_q),

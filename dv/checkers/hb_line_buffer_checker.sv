@@ -8,6 +8,7 @@ module hb_line_buffer_checker
 
     input logic      [NUM_PORTS-1:0] lb_ing_piece_ready_s0,
     input logic      [NUM_PORTS-1:0] ing_lb_piece_valid_q,
+    input piece_t    [NUM_PORTS-1:0] ing_lb_piece_q,
     input logic                      lb_trk_alloc_valid_s0,
     input logic                      trk_lb_free_valid_q,
     input logic      [NUM_PORTS-1:0] ing_lb_word_valid_q,
@@ -19,22 +20,23 @@ module hb_line_buffer_checker
     input logic      [NUM_LINES-1:0] lb_trk_line_err_q,
     input logic      [NUM_LINES-1:0] lb_trk_owned_set_q,
 
-    input logic     lb_ace_own_valid_q,
+    input logic lb_ace_own_valid_q,
     input own_req_t lb_ace_own_q,
-    input logic     ace_lb_own_ready_s0,
-    input logic     lb_ace_wr_valid_q,
-    input logic     wrq_out_valid_q,
-    input wr_req_t  lb_ace_wr_q,
-    input logic     ace_lb_wr_ready_s0,
-    input logic     ace_lb_fill_valid_q,
+    input logic ace_lb_own_ready_s0,
+    input logic lb_ace_wr_valid_q,
+    input logic wrq_out_valid_q,
+    input wr_req_t lb_ace_wr_q,
+    input logic ace_lb_wr_ready_s0,
+    input logic [NUM_LINES-1:0] line_all_rd_close_q,
+    input logic ace_lb_fill_valid_q,
     // verilator lint_off UNUSEDSIGNAL
-    input fill_t    ace_lb_fill_q,            // only the line, last and error fields are checked
+    input fill_t ace_lb_fill_q,  // only the line, last and error fields are checked
     // verilator lint_on UNUSEDSIGNAL
-    input logic     ace_lb_wr_resp_valid_q,
+    input logic ace_lb_wr_resp_valid_q,
     input wr_resp_t ace_lb_wr_resp_q,
-    input logic     ace_lb_ram_rd_valid_s0,
-    input logic     lb_ace_ram_rd_ready_s0,
-    input logic     lb_ace_ram_data_valid_s1,
+    input logic ace_lb_ram_rd_valid_s0,
+    input logic lb_ace_ram_rd_ready_s0,
+    input logic lb_ace_ram_data_valid_s1,
 
     input logic                      snp_lb_freeze_s0,
     input logic                      snp_lb_take_valid_s1,
@@ -55,6 +57,8 @@ module hb_line_buffer_checker
     input logic            [NUM_LINES-1:0] line_all_dirty_q,
 
     input logic [NUM_LINES-1:0] lb_ace_rack_ok_s0,
+
+    input logic [NUM_WINDOWS-1:0] reg_lb_close_windows_q,
 
     // verilator lint_off UNUSEDSIGNAL
     input err_event_t lb_reg_err_q,       // valid and code only
@@ -241,6 +245,53 @@ module hb_line_buffer_checker
     ) & ~line_all_span_q[trk_lb_retire_s0[p].line]) == '0));
   end
 
+  // EVICTION HOLD-BACK
+  // A coherent piece waiting in allocation that hits a coherent line holds
+  // that line back, unless a non-coherent line has its address.
+  logic [NUM_LINES-1:0] hold_s0;
+  logic [NUM_LINES-1:0] held_open_s0;
+
+  always_comb begin
+    hold_s0 = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      logic [NUM_LINES-1:0] coherent_hit;
+      logic                 nc_hit;
+      coherent_hit = '0;
+      nc_hit = 1'b0;
+      for (int unsigned l = 0; l < NUM_LINES; l++) begin
+        if ((line_all_state_q[l] != LINE_FREE)
+            && (line_all_tag_q[l].line_addr == ing_lb_piece_q[p].line_addr)) begin
+          if (line_all_tag_q[l].coherent) coherent_hit[l] = 1'b1;
+          else nc_hit = 1'b1;
+        end
+      end
+      if (ing_lb_piece_valid_q[p] && ing_lb_piece_q[p].coherent && !nc_hit) begin
+        hold_s0 |= coherent_hit;
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NUM_LINES; l++) begin : g_hold
+    assign held_open_s0[l] = (line_all_state_q[l] == LINE_OWNED) && hold_s0[l]
+        && (line_all_span_q[l] == '0) && !line_all_rd_close_q[l]
+        && !reg_lb_close_windows_q[line_all_tag_q[l].window];
+
+    // A held line leaves OWNED only through CLOSING, which takes a close reason
+    held_line_not_written_back_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ((line_all_state_q[l] == LINE_OWNED) && hold_s0[l]) |=> (line_all_state_q[l] != LINE_EVICTING));
+
+    closed_line_not_held_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ((line_all_state_q[l] == LINE_OWNED) && hold_s0[l] && (line_all_span_q[l] == '0)
+            && (line_all_rd_close_q[l] || reg_lb_close_windows_q[line_all_tag_q[l].window])
+            && !line_snoop_steal_s0[l])
+        |=> (line_all_state_q[l] == LINE_CLOSING));
+  end
+
+  held_open_line_c :
+  cover property (@(posedge clk) disable iff (!rst_n) held_open_s0 != '0);
+
   // COVERAGE OF THE MAIN PATHS
   make_unique_issued_c :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -297,6 +348,7 @@ bind hb_line_buffer hb_line_buffer_checker u_hb_line_buffer_checker (
     .rst_n                   (rst_n),
     .lb_ing_piece_ready_s0   (lb_ing_piece_ready_s0),
     .ing_lb_piece_valid_q    (ing_lb_piece_valid_q),
+    .ing_lb_piece_q          (ing_lb_piece_q),
     .lb_trk_alloc_valid_s0   (lb_trk_alloc_valid_s0),
     .trk_lb_free_valid_q     (trk_lb_free_valid_q),
     .ing_lb_word_valid_q     (ing_lb_word_valid_q),
@@ -314,6 +366,7 @@ bind hb_line_buffer hb_line_buffer_checker u_hb_line_buffer_checker (
     .wrq_out_valid_q         (wrq_out_valid_q),
     .lb_ace_wr_q             (lb_ace_wr_q),
     .ace_lb_wr_ready_s0      (ace_lb_wr_ready_s0),
+    .line_all_rd_close_q     (line_all_rd_close_q),
     .ace_lb_fill_valid_q     (ace_lb_fill_valid_q),
     .ace_lb_fill_q           (ace_lb_fill_q),
     .ace_lb_wr_resp_valid_q  (ace_lb_wr_resp_valid_q),
@@ -336,6 +389,7 @@ bind hb_line_buffer hb_line_buffer_checker u_hb_line_buffer_checker (
     .line_all_sel_q          (line_all_sel_q),
     .line_all_span_q         (line_all_span_q),
     .lb_ace_rack_ok_s0       (lb_ace_rack_ok_s0),
+    .reg_lb_close_windows_q  (reg_lb_close_windows_q),
     .lb_reg_err_q            (lb_reg_err_q),
     .lb_reg_err_count_q      (lb_reg_err_count_q),
     .line_all_strb_q         (line_all_strb_q),

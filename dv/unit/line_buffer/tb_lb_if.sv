@@ -57,6 +57,7 @@ interface tb_lb_if
   logic                             lb_snp_ram_data_valid_s1;
   logic           [ ACE_DATA_W-1:0] lb_snp_ram_data_s1;
   logic           [  NUM_LINES-1:0] lb_rdp_line_held_s0;
+  logic           [  NUM_LINES-1:0] rdp_lb_line_close_s0;
   line_addr_vec_t                   lb_rdp_line_addr_q;
   logic           [NUM_WINDOWS-1:0] reg_lb_close_windows_q;
   evict_cfg_t                       reg_lb_evict_cfg_q;

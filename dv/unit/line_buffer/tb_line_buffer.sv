@@ -75,7 +75,7 @@ module tb_line_buffer;
       .lb_snp_ram_data_s1      (vif.lb_snp_ram_data_s1),
       .lb_rdp_line_held_s0     (vif.lb_rdp_line_held_s0),
       .lb_rdp_line_addr_q      (vif.lb_rdp_line_addr_q),
-      .rdp_lb_line_close_s0    ('0),
+      .rdp_lb_line_close_s0    (vif.rdp_lb_line_close_s0),
       .rdp_lb_wait_q           ('0),
       .reg_lb_close_windows_q  (vif.reg_lb_close_windows_q),
       .reg_lb_evict_cfg_q      (vif.reg_lb_evict_cfg_q),

@@ -112,6 +112,7 @@ package tb_line_buffer_pkg;
     bit         own_checked;
     bit         rerequest;
     bit         wb_taken;
+    bit         rd_closed;
 
     function void reset();
       state = R_FREE;
@@ -123,6 +124,7 @@ package tb_line_buffer_pkg;
       own_checked = 0;
       rerequest = 0;
       wb_taken = 0;
+      rd_closed = 0;
     endfunction
 
     function line_strb_t live_span();
@@ -185,6 +187,9 @@ package tb_line_buffer_pkg;
     int                                close_cycle                         = -1;
     int                                window_close_cycle                  = -1;
     bit              [NUM_WINDOWS-1:0] close_windows_late;
+    lb_piece                           rd_close_after;
+    bit                                rd_close_over;
+    bit              [  NUM_LINES-1:0] rd_close;
 
     // stimulus and ingress stand-in
     lb_piece                           todo               [NUM_PORTS] [$];
@@ -234,6 +239,7 @@ package tb_line_buffer_pkg;
     int                                evict_count        [  laddr_t];
     int                                wns_count          [  laddr_t];
     int                                wr_cycle           [  laddr_t];
+    int                                first_wr_cycle     [  laddr_t];
     int                                line_err_seen;
     int                                err_seen           [        $];
     int                                err_expected;
@@ -384,6 +390,13 @@ package tb_line_buffer_pkg;
           close_cycle = 150;
           window_close_cycle = 150;
           close_windows_late = NUM_WINDOWS'(1) << 3;
+        end
+        "hold_back", "hold_back_read_close": begin
+          cfg.idle_cycles = 0;
+          cfg.low_water   = 0;
+          void'(add_piece(0, base, 0, 63, 1, 5, 0));
+          void'(add_piece(0, base, 8, 23, 1, 6, 0));
+          if (name == "hold_back_read_close") rd_close_after = all_pieces[0];
         end
         "own_error": begin
           fill_err_addr.push_back(base);
@@ -647,6 +660,16 @@ package tb_line_buffer_pkg;
       if (close_cycle >= 0 && cycle >= close_cycle) close_windows = close_windows_late;
       vif.reg_lb_close_windows_q = close_windows;
       vif.reg_lb_evict_cfg_q = cfg;
+
+      // read path stand-in: a read of the line waits from its ownership until its release
+      rd_close = '0;
+      if (rd_close_after != null && rd_close_after.placed && !rd_close_over
+          && lines[rd_close_after.line].state != R_PRE && lines[rd_close_after.line].state != R_REQ)
+      begin
+        if (lines[rd_close_after.line].state == R_FREE) rd_close_over = 1;
+        else rd_close[rd_close_after.line] = 1'b1;
+      end
+      vif.rdp_lb_line_close_s0 = rd_close;
 
       drive_snoop();
     endfunction
@@ -975,6 +998,7 @@ package tb_line_buffer_pkg;
 
       // placement update
       if (place_port >= 0) apply_placement(place_port);
+      for (int l = 0; l < NUM_LINES; l++) if (rd_close[l]) lines[l].rd_closed = 1;
 
       // snoop take after the commits and the placement of this cycle
       if (snp_take) apply_take();
@@ -1053,6 +1077,8 @@ package tb_line_buffer_pkg;
           fail($sformatf("piece %0d overlaps uncommitted bytes of line %0d", pc.uid, l));
         if (held_at(pc.addr, 0))
           fail($sformatf("piece %0d merged while a non-coherent line holds its address", pc.uid));
+        if (rl.rd_closed)
+          fail($sformatf("piece %0d merged into line %0d that a read closed", pc.uid, l));
       end
     endfunction
 
@@ -1210,6 +1236,7 @@ package tb_line_buffer_pkg;
       wj.err = rl.coherent ? 1'b0 : rng.chance(wns_err_pct);
       foreach (wr_err_addr[i]) if (wr_err_addr[i] == rl.addr) wj.err = 1;
       wr_cycle[rl.addr] = cycle;
+      if (!first_wr_cycle.exists(rl.addr)) first_wr_cycle[rl.addr] = cycle;
       case (rq.op)
         WR_WRITE_BACK: wb_count[rl.addr] = wb_count.exists(rl.addr) ? wb_count[rl.addr] + 1 : 1;
         WR_EVICT: evict_count[rl.addr] = evict_count.exists(rl.addr) ? evict_count[rl.addr] + 1 : 1;
@@ -1306,6 +1333,20 @@ package tb_line_buffer_pkg;
             fail("full line with missing strobes did not use ReadUnique");
           if (count_of(wb_count, base) != 1 || wr_cycle[base] - p0.retire_cycle > 6)
             fail("full line WriteBack was not immediate");
+        end
+        "hold_back": begin
+          if (p1.place_cycle <= p0.retire_cycle)
+            fail("overlapping piece was placed before the older write committed");
+          if (p0.line != p1.line || count_of(own_count, base) != 1)
+            fail("piece waiting for a full line did not merge into it");
+          if (count_of(wb_count, base) != 1 || first_wr_cycle[base] < p1.retire_cycle)
+            fail("full line was written back while a piece waited to merge");
+        end
+        "hold_back_read_close": begin
+          if (count_of(wb_count, base) != 2 || count_of(own_count, base) != 2)
+            fail("line closed by a read was held back for a waiting piece");
+          if (first_wr_cycle[base] > p1.place_cycle)
+            fail("waiting piece was placed before the closed line was written back");
         end
         "idle_evict": begin
           int wait_cycles = wr_cycle.exists(base) ? wr_cycle[base] - p0.retire_cycle : -1;
@@ -1468,6 +1509,7 @@ package tb_line_buffer_pkg;
       vif.ace_lb_own_ready_s0 = 1'b0;
       vif.ace_lb_wr_ready_s0 = 1'b0;
       vif.reg_lb_close_windows_q = '0;
+      vif.rdp_lb_line_close_s0 = '0;
       vif.reg_lb_evict_cfg_q = cfg;
       vif.trk_lb_line_head_s0 = '0;
       vif.trk_lb_line_ready_s0 = '0;
