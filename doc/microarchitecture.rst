@@ -579,8 +579,14 @@ ACE request and writeback engine
   answered with an error, or a line with ``lb_ace_rack_ok_s0`` high.
   ``ace_rack`` is a flop, so RACK comes at the earliest two cycles after
   the last R beat.
-* **AW and W.** One queue takes WriteBack, Evict and WriteNoSnoop requests
-  in the order their lines asked, with no separate drain priority. A request
+* **AW and W.** The line buffer queues write requests in two rings, one for
+  WriteBack and Evict and one for WriteNoSnoop, each in the order its lines
+  asked, and loads one request at a time into its output register to the
+  engine. The rings take turns, but during a drain (``reg_lb_drain_q``) the
+  WriteNoSnoop ring goes first, so that a chain of non-coherent round trips
+  does not queue behind the WriteBacks of closed lines. A request already in
+  the output register is not overtaken, so a WriteNoSnoop may still wait for
+  one WriteBack. W bursts follow AW order and get the same priority. A request
   is taken only into an empty AW output register, never in the cycle the
   register empties, so ``ace_awready`` does not reach
   the line buffer's state logic and at most one AW leaves every two cycles,

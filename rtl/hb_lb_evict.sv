@@ -24,7 +24,8 @@ module hb_lb_evict
     // DECISIONS
     output logic [NUM_LINES-1:0] evict_alloc_wb_ready_s0,
     output logic [NUM_LINES-1:0] evict_line_close_s0,
-    output logic [NUM_LINES-1:0] evict_wrq_want_s0
+    output logic [NUM_LINES-1:0] evict_wrq_wb_want_s0,  // WriteBack or Evict
+    output logic [NUM_LINES-1:0] evict_wrq_nc_want_s0  // WriteNoSnoop
 );
 
   localparam int unsigned COUNT_W = LINE_IDX_W + 1;
@@ -79,10 +80,10 @@ module hb_lb_evict
       owned_s0[l] = (line_all_state_q[l] == LINE_OWNED);
       full_s0[l] = owned_s0[l] && line_all_span_empty_s0[l] && line_all_written_full_s0[l];
       evict_alloc_wb_ready_s0[l] = full_s0[l] && !alloc_evict_hold_s0[l];
-      evict_wrq_want_s0[l] = evict_alloc_wb_ready_s0[l]
-          || ((line_all_state_q[l] == LINE_CLOSING) && line_all_span_empty_s0[l])
-          || ((line_all_state_q[l] == LINE_NC_WAIT) && !line_all_span_empty_s0[l]
-              && trk_lb_line_ready_s0[l]);
+      evict_wrq_wb_want_s0[l] = evict_alloc_wb_ready_s0[l]
+          || ((line_all_state_q[l] == LINE_CLOSING) && line_all_span_empty_s0[l]);
+      evict_wrq_nc_want_s0[l] = (line_all_state_q[l] == LINE_NC_WAIT)
+          && !line_all_span_empty_s0[l] && trk_lb_line_ready_s0[l];
     end
   end
 

@@ -79,6 +79,7 @@ module hb_line_buffer
 
     // REGISTERS
     input  logic       [NUM_WINDOWS-1:0] reg_lb_close_windows_q,
+    input  logic                         reg_lb_drain_q,
     input  evict_cfg_t                   reg_lb_evict_cfg_q,
     output logic                         lb_reg_window_busy_s0,
     output err_event_t                   lb_reg_err_q,
@@ -166,7 +167,8 @@ module hb_line_buffer
 
   // EVICTION POLICY
   logic [NUM_LINES-1:0] evict_line_close_s0;
-  logic [NUM_LINES-1:0] evict_wrq_want_s0;
+  logic [NUM_LINES-1:0] evict_wrq_wb_want_s0;
+  logic [NUM_LINES-1:0] evict_wrq_nc_want_s0;
 
   hb_lb_evict u_evict (
       .clk                     (clk),
@@ -184,7 +186,8 @@ module hb_line_buffer
       .reg_lb_evict_cfg_q      (reg_lb_evict_cfg_q),
       .evict_alloc_wb_ready_s0 (evict_alloc_wb_ready_s0),
       .evict_line_close_s0     (evict_line_close_s0),
-      .evict_wrq_want_s0       (evict_wrq_want_s0)
+      .evict_wrq_wb_want_s0    (evict_wrq_wb_want_s0),
+      .evict_wrq_nc_want_s0    (evict_wrq_nc_want_s0)
   );
 
   // OWNERSHIP REQUEST QUEUE
@@ -210,6 +213,7 @@ module hb_line_buffer
       .rst_n          (rst_n),
       .want_s0        (line_ownq_want_s0),
       .push_s0        (ownq_line_push_s0),
+      .first_s0       (1'b0),
       .head_line_s0   (ownq_head_line_s0),
       .head_live_s0   (ownq_head_live_s0),
       .head_hold_s0   (line_ownq_span_emptying_s0[ownq_head_line_s0]),
@@ -227,7 +231,6 @@ module hb_line_buffer
   logic                     snoop_freeze_q;
   logic    [LINE_IDX_W-1:0] wrq_head_line_s0;
   logic                     wrq_head_live_s0;
-  logic    [ NUM_LINES-1:0] wrq_want_s0;
   wr_req_t                  wrq_head_req_s0;
 
   // A snoop can cancel a queued WriteBack, which leaves a stale entry. An
@@ -239,7 +242,14 @@ module hb_line_buffer
       && !line_all_wr_taken_q[wrq_head_line_s0]
       && !(wrq_out_valid_q && (lb_ace_wr_q.line == wrq_head_line_s0))
       && !line_snoop_steal_s0[wrq_head_line_s0];
-  assign wrq_want_s0 = evict_wrq_want_s0 & ~line_snoop_steal_s0;
+
+  // WriteNoSnoop lines form the second class, which goes first during a
+  // drain so that a chain of non-coherent round trips never queues behind
+  // the WriteBacks of closed lines. W follows AW order in the engine.
+  logic [1:0][NUM_LINES-1:0] wrq_want_s0;
+
+  assign wrq_want_s0[0] = evict_wrq_wb_want_s0 & ~line_snoop_steal_s0;
+  assign wrq_want_s0[1] = evict_wrq_nc_want_s0;
 
   always_comb begin
     wrq_head_req_s0.line = wrq_head_line_s0;
@@ -273,12 +283,14 @@ module hb_line_buffer
   assign wrq_out_ready_s0  = ace_lb_wr_ready_s0 && !snoop_freeze_q;
 
   hb_lb_queue #(
-      .PAYLOAD_W($bits(wr_req_t))
+      .PAYLOAD_W  ($bits(wr_req_t)),
+      .NUM_CLASSES(2)
   ) u_wr_queue (
       .clk            (clk),
       .rst_n          (rst_n),
       .want_s0        (wrq_want_s0),
       .push_s0        (wrq_line_push_s0),
+      .first_s0       ({reg_lb_drain_q, 1'b0}),
       .head_line_s0   (wrq_head_line_s0),
       .head_live_s0   (wrq_head_live_s0),
       .head_hold_s0   (1'b0),

@@ -16,6 +16,7 @@ module hb_line_buffer_checker
     input logic      [NUM_PORTS-1:0] lb_ing_word_ready_s0,
     input logic      [NUM_PORTS-1:0] trk_lb_retire_valid_s0,
     input retire_t   [NUM_PORTS-1:0] trk_lb_retire_s0,
+    input logic      [NUM_LINES-1:0] trk_lb_line_ready_s0,
     input logic      [NUM_LINES-1:0] lb_trk_commit_ok_q,
     input logic      [NUM_LINES-1:0] lb_trk_line_err_q,
     input logic      [NUM_LINES-1:0] lb_trk_owned_set_q,
@@ -27,6 +28,9 @@ module hb_line_buffer_checker
     input logic wrq_out_valid_q,
     input wr_req_t lb_ace_wr_q,
     input logic ace_lb_wr_ready_s0,
+    input logic wrq_load_s0,
+    input logic [1:0] wrq_class_valid_s0,
+    input logic [NUM_LINES-1:0] line_all_wr_taken_q,
     input logic [NUM_LINES-1:0] line_all_rd_close_q,
     input logic ace_lb_fill_valid_q,
     // verilator lint_off UNUSEDSIGNAL
@@ -59,6 +63,7 @@ module hb_line_buffer_checker
     input logic [NUM_LINES-1:0] lb_ace_rack_ok_s0,
 
     input logic [NUM_WINDOWS-1:0] reg_lb_close_windows_q,
+    input logic                   reg_lb_drain_q,
 
     // verilator lint_off UNUSEDSIGNAL
     input err_event_t lb_reg_err_q,       // valid and code only
@@ -245,6 +250,38 @@ module hb_line_buffer_checker
     ) & ~line_all_span_q[trk_lb_retire_s0[p].line]) == '0));
   end
 
+  // WRITENOSNOOP ORDER
+  // The line buffer sees stream order only through the ready status, which
+  // stays set from the cycle every older piece has committed to the B.
+  wns_issued_when_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lb_ace_wr_valid_q && ace_lb_wr_ready_s0 && (lb_ace_wr_q.op == WR_WRITE_NO_SNOOP))
+      |-> trk_lb_line_ready_s0[lb_ace_wr_q.line]);
+
+  // DRAIN PRIORITY
+  // A WriteNoSnoop line that writes, is not yet taken and is not in the
+  // output register waits in the queue.
+  logic nc_queued_s0;
+
+  always_comb begin
+    nc_queued_s0 = 1'b0;
+    for (int unsigned l = 0; l < NUM_LINES; l++) begin
+      if ((line_all_state_q[l] == LINE_NC_WRITING) && !line_all_wr_taken_q[l]
+          && !(wrq_out_valid_q && (lb_ace_wr_q.line == LINE_IDX_W'(l)))) begin
+        nc_queued_s0 = 1'b1;
+      end
+    end
+  end
+
+  wns_first_in_drain_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (reg_lb_drain_q && wrq_load_s0 && nc_queued_s0)
+      |=> (lb_ace_wr_q.op == WR_WRITE_NO_SNOOP));
+
+  wns_ahead_of_writeback_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      reg_lb_drain_q && wrq_load_s0 && (wrq_class_valid_s0 == 2'b11));
+
   // EVICTION HOLD-BACK
   // A coherent piece waiting in allocation that hits a coherent line holds
   // that line back, unless a non-coherent line has its address.
@@ -356,6 +393,7 @@ bind hb_line_buffer hb_line_buffer_checker u_hb_line_buffer_checker (
     .lb_ing_word_ready_s0    (lb_ing_word_ready_s0),
     .trk_lb_retire_valid_s0  (trk_lb_retire_valid_s0),
     .trk_lb_retire_s0        (trk_lb_retire_s0),
+    .trk_lb_line_ready_s0    (trk_lb_line_ready_s0),
     .lb_trk_commit_ok_q      (lb_trk_commit_ok_q),
     .lb_trk_line_err_q       (lb_trk_line_err_q),
     .lb_trk_owned_set_q      (lb_trk_owned_set_q),
@@ -366,6 +404,9 @@ bind hb_line_buffer hb_line_buffer_checker u_hb_line_buffer_checker (
     .wrq_out_valid_q         (wrq_out_valid_q),
     .lb_ace_wr_q             (lb_ace_wr_q),
     .ace_lb_wr_ready_s0      (ace_lb_wr_ready_s0),
+    .wrq_load_s0             (u_wr_queue.load_s0),
+    .wrq_class_valid_s0      (u_wr_queue.head_valid_s0),
+    .line_all_wr_taken_q     (line_all_wr_taken_q),
     .line_all_rd_close_q     (line_all_rd_close_q),
     .ace_lb_fill_valid_q     (ace_lb_fill_valid_q),
     .ace_lb_fill_q           (ace_lb_fill_q),
@@ -390,6 +431,7 @@ bind hb_line_buffer hb_line_buffer_checker u_hb_line_buffer_checker (
     .line_all_span_q         (line_all_span_q),
     .lb_ace_rack_ok_s0       (lb_ace_rack_ok_s0),
     .reg_lb_close_windows_q  (reg_lb_close_windows_q),
+    .reg_lb_drain_q          (reg_lb_drain_q),
     .lb_reg_err_q            (lb_reg_err_q),
     .lb_reg_err_count_q      (lb_reg_err_count_q),
     .line_all_strb_q         (line_all_strb_q),

@@ -187,6 +187,9 @@ package tb_line_buffer_pkg;
     int                                close_cycle                         = -1;
     int                                window_close_cycle                  = -1;
     bit              [NUM_WINDOWS-1:0] close_windows_late;
+    lb_rng                             drain_rng;
+    int                                drain_flip_pct                      = 0;
+    bit                                drain;
     lb_piece                           rd_close_after;
     bit                                rd_close_over;
     bit              [  NUM_LINES-1:0] rd_close;
@@ -272,9 +275,10 @@ package tb_line_buffer_pkg;
     int                                b_cycle            [  laddr_t];
 
     function new(virtual tb_lb_if bus, string test_name, int unsigned seed);
-      vif  = bus;
+      vif = bus;
       name = test_name;
-      rng  = new(seed);
+      rng = new(seed);
+      drain_rng = new(seed ^ 32'h5a5a_0f0f);
       for (int l = 0; l < NUM_LINES; l++) lines[l] = new();
       cfg.idle_cycles = 16'd32;
       cfg.low_water   = 6'd4;
@@ -466,6 +470,7 @@ package tb_line_buffer_pkg;
           int pool = rng.range(6, 40);
           cfg.idle_cycles = 16'(rng.range(0, 3) == 0 ? 0 : rng.range(2, 60));
           cfg.low_water = 6'(rng.range(2, 8));
+          drain_flip_pct = drain_rng.range(0, 4);
           own_ready_pct = rng.range(30, 100);
           wr_ready_pct = rng.range(30, 100);
           rd_pct = rng.range(40, 100);
@@ -660,6 +665,8 @@ package tb_line_buffer_pkg;
       if (close_cycle >= 0 && cycle >= close_cycle) close_windows = close_windows_late;
       vif.reg_lb_close_windows_q = close_windows;
       vif.reg_lb_evict_cfg_q = cfg;
+      if (drain_rng.chance(drain_flip_pct)) drain = !drain;
+      vif.reg_lb_drain_q = drain;
 
       // read path stand-in: a read of the line waits from its ownership until its release
       rd_close = '0;
@@ -1509,6 +1516,7 @@ package tb_line_buffer_pkg;
       vif.ace_lb_own_ready_s0 = 1'b0;
       vif.ace_lb_wr_ready_s0 = 1'b0;
       vif.reg_lb_close_windows_q = '0;
+      vif.reg_lb_drain_q = 1'b0;
       vif.rdp_lb_line_close_s0 = '0;
       vif.reg_lb_evict_cfg_q = cfg;
       vif.trk_lb_line_head_s0 = '0;
@@ -1538,6 +1546,8 @@ package tb_line_buffer_pkg;
       // drain: closing every window writes back every held line
       close_windows_late = '1;
       close_cycle = cycle;
+      drain_flip_pct = 0;
+      drain = 1'b1;
       do begin
         step();
         if (cycle - drain_start > DRAIN_CYCLES) fail("watchdog: lines did not drain");
