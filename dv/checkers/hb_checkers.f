@@ -13,6 +13,7 @@ dv/checkers/hb_tracker_formal_props.sv
 dv/checkers/hb_ownership_checker.sv
 dv/checkers/hb_exactly_once_checker.sv
 dv/checkers/hb_response_bound_checker.sv
+dv/checkers/hb_rack_bound_checker.sv
 dv/checkers/hb_apply_bound_checker.sv
 dv/checkers/hb_apply_close_checker.sv
 dv/checkers/hb_read_path_checker.sv
