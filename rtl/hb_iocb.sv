@@ -418,6 +418,7 @@ module hb_iocb
       .rdp_lb_line_close_s0    (rdp_lb_line_close_s0),
       .rdp_lb_wait_q           (rdp_lb_wait_q),
       .reg_lb_close_windows_q  (reg_lb_close_windows_q),
+      .reg_lb_drain_q          (reg_ace_drain_q),
       .reg_lb_evict_cfg_q      (reg_lb_evict_cfg_q),
       .lb_reg_window_busy_s0   (lb_reg_window_busy_s0),
       .lb_reg_err_q            (lb_reg_err_q),
