@@ -423,8 +423,14 @@ Eviction
 --------
 
 An owned line whose 64 bytes have all been written by committed writes,
-with nothing pending, queues its WriteBack request when its last live write
-retires, unless it is held back (below). Any other owned line closes when:
+with nothing pending, queues its WriteBack request at once, unless a
+coherent piece waiting in allocation hits it. That piece merges as soon as
+it is placed, and writing the line back first would cost an ownership round
+trip of about 90 cycles. A held line can still be closed, and any of the
+reasons below sends it through closing to its WriteBack. A closed line is
+never held, because a read or drain that closed it would otherwise wait for
+the piece while the piece waits for the line. A non-coherent piece waits for
+the release and holds nothing. Any other owned line closes when:
 
 * it has had no placement and no commit for ``EVICT.IDLE_CYCLES`` cycles in
   the owned state (0 disables this). The counter restarts one cycle after
@@ -655,27 +661,29 @@ ACE request and writeback engine
   answered with an error, or a line with ``lb_ace_rack_ok_s0`` high.
   ``ace_rack`` is a flop, so RACK comes at the earliest two cycles after
   the last R beat.
-* **AW and W.** WriteBack and Evict requests wait in one queue and
-  WriteNoSnoop requests in another, each in the order their lines asked.
-  Outside a drain the older request of the two heads goes first. During a
-  drain (``reg_ace_drain_q``) a waiting WriteNoSnoop goes first, so a chain
-  of round trips never queues behind the WriteBacks of closed lines. A
-  request is taken only into an empty AW output register, never in the cycle
-  the register empties, so ``ace_awready`` does not reach the line buffer's
-  state logic and at most one AW leaves every two cycles, which is ample for
-  line writes of four W beats. A request taken in cycle t has
-  ``ace_awvalid`` high from t+1, and the line counts as issued from cycle t
-  on. A request waits while ``rdp_ace_wr_hold_s0`` is high and while its line
-  has a transaction open. Data are read from the line RAM into a W output
-  FIFO of two lines, with room reserved before each read. A W beat is offered
-  as soon as it is in the FIFO and does not wait for the AW handshake,
-  because the interconnect may hold AWREADY until it sees WVALID. The line's
-  W job is queued in a four-entry job FIFO in the cycle its AW register is
-  loaded, so W bursts follow AW order. Back-to-back WriteBacks leave no idle
-  W cycle, and a stalled W channel never holds the RAM read port. The drain
-  priority acts on AW only, so a WriteNoSnoop still finds the W jobs of
-  WriteBacks issued before it, at most four of them (16 beats), ahead of its
-  own beats.
+* **AW and W.** The line buffer queues write requests in two rings, one for
+  WriteBack and Evict and one for WriteNoSnoop, each in the order its lines
+  asked, and loads one request at a time into its output register to the
+  engine. The rings take turns, but during a drain (``reg_lb_drain_q``) the
+  WriteNoSnoop ring goes first, so that a chain of non-coherent round trips
+  does not queue behind the WriteBacks of closed lines. A request already in
+  the output register is not overtaken, so a WriteNoSnoop may still wait for
+  one WriteBack. W bursts follow AW order and get the same priority. A request
+  is taken only into an empty AW output register, never in the cycle the
+  register empties, so ``ace_awready`` does not reach
+  the line buffer's state logic and at most one AW leaves every two cycles,
+  which is ample for line writes of four W beats. A request taken in cycle t
+  has ``ace_awvalid`` high from t+1, and the line counts as issued from
+  cycle t on. A request waits while ``rdp_ace_wr_hold_s0`` is high and while its
+  line has a transaction open. Data are read from the line RAM into a W
+  output FIFO of two lines, with room reserved before each read. A W beat is
+  offered as soon as it is in the FIFO and does not wait for the AW
+  handshake, because the interconnect may hold AWREADY until it sees WVALID.
+  The line's W job is queued in a four-entry job FIFO in the cycle its AW
+  register is loaded, so W bursts follow AW order. Back-to-back WriteBacks
+  leave no idle W cycle, and a stalled W channel never holds the RAM read
+  port. A WriteNoSnoop can therefore still find the W jobs of up to four
+  WriteBacks issued before it (16 beats) ahead of its own beats.
 * **B and WACK.** ``ace_bready`` is always high. Each B is routed by its line
   index, and WACK follows one cycle later.
 
