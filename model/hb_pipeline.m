@@ -4,9 +4,11 @@
 const
   NUM_PORTS: 2;
   NUM_LINES: 2;
-  NUM_TRK: 3;
+  NUM_TRK: 4;
   NUM_BYTES: 2;
-  MAX_PIECES: 2;             -- pieces issued by port 0, port 1 issues one
+  MAX_PIECES: 3;             -- pieces issued by port 0, port 1 issues one
+  MAX_BURSTS: 2;             -- bursts issued by port 0, port 1 issues one
+  BURST_PIECES: 2;           -- pieces of the first burst of port 0
   ALLOC_RETIRE_BYPASS: true; -- a new row leaves out entries retiring in its cycle
   PLACE_BYPASS: true;        -- a same-cycle placement keeps its line from closing or freeing
   COMMIT_OK_NEXT: true;      -- commit_ok flop built from next line state
@@ -21,6 +23,9 @@ type
   trk_t: scalarset(NUM_TRK);
   byte_t: 0..NUM_BYTES-1;
   seq_t: 0..MAX_PIECES;
+  piece_t: 1..MAX_PIECES;
+  burst_t: 1..MAX_BURSTS;
+  burst_count_t: 0..MAX_BURSTS;
   tag_t: 0..NUM_PORTS*MAX_PIECES;  -- 0 is the initial value, else 1 + port*MAX_PIECES + seq - 1
   byte_mask_t: array[byte_t] of boolean;
   line_data_t: array[byte_t] of tag_t;
@@ -57,8 +62,14 @@ var
   lines: array[line_t] of line_t_rec;
   trk: array[trk_t] of trk_rec;
   issued: array[port_t] of seq_t;
-  committed: array[port_t] of seq_t;
+  committed: array[port_t] of array[piece_t] of boolean;
   visible: array[line_t] of line_data_t;  -- committed image, updated at commit
+  first_line: line_t;        -- line of the first piece until its sibling is placed
+  two_ready: boolean;        -- two pieces of a port can commit, a function of the rest
+
+  -- B queue, one entry per burst in AW order
+  b_live: array[port_t] of array[burst_t] of seq_t;  -- pieces not yet retired
+  b_sent: array[port_t] of burst_count_t;
 
   -- AC capture register and the stages behind it
   snoop_stage: snoop_stage_e;
@@ -88,6 +99,87 @@ begin
   else
     return 1;
   end;
+end;
+
+function burst_limit(p: port_t): burst_count_t;
+begin
+  if p = 0 then
+    return MAX_BURSTS;
+  else
+    return 1;
+  end;
+end;
+
+-- Port 0 sends a two-piece burst and then a one-piece burst.
+function burst_of(p: port_t; q: piece_t): burst_t;
+begin
+  if p = 0 & q > BURST_PIECES then
+    return 2;
+  else
+    return 1;
+  end;
+end;
+
+function burst_size(p: port_t; b: burst_t): seq_t;
+begin
+  if p = 0 & b = 1 then
+    return BURST_PIECES;
+  elsif b <= burst_limit(p) then
+    return 1;
+  else
+    return 0;
+  end;
+end;
+
+-- The second piece of a burst starts a new line.
+function second_piece(p: port_t; q: piece_t): boolean;
+begin
+  return p = 0 & q = 2;
+end;
+
+function first_of_two(p: port_t; q: piece_t): boolean;
+begin
+  return p = 0 & q = 1;
+end;
+
+-- The two-piece burst crosses a line boundary in the middle of the burst,
+-- so it writes the last byte of one line and the first byte of the next.
+function span_legal(p: port_t; line: line_t; span: 1..3): boolean;
+var q: piece_t;
+begin
+  q := issued[p] + 1;
+  if first_of_two(p, q) then
+    return span = 2;
+  elsif second_piece(p, q) then
+    return span = 1 & line != first_line;
+  else
+    return true;
+  end;
+end;
+
+function older_bursts_done(p: port_t; q: piece_t): boolean;
+begin
+  for r: piece_t do
+    if r <= piece_limit(p) & burst_of(p, r) < burst_of(p, q) & !committed[p][r] then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+function all_done(): boolean;
+begin
+  for p: port_t do
+    for r: piece_t do
+      if r <= piece_limit(p) & !committed[p][r] then
+        return false;
+      end;
+    end;
+    if b_sent[p] != burst_limit(p) then
+      return false;
+    end;
+  end;
+  return true;
 end;
 
 function tag(p: port_t; q: seq_t): tag_t;
@@ -154,9 +246,10 @@ begin
   return true;
 end;
 
--- Only the oldest entry of a port has a clear row, so the pick needs no
--- priority and stays symmetric in the entries.
-function pick_retire(p: port_t): trk_t;
+-- Only the pieces of the oldest live burst of a port have a clear row. The
+-- round-robin pointer works on entry numbers, which the scalarset hides, so
+-- the cycle input late picks the younger of two pieces that can commit.
+function pick_retire(p: port_t; late: boolean): trk_t;
 var best: trk_t;
 var found: boolean;
 begin
@@ -164,12 +257,37 @@ begin
   undefine best;
   for t: trk_t do
     if trk[t].valid & trk[t].port = p & can_retire(t) then
-      assert !found "two entries of a port ready to commit";
-      best := t;
-      found := true;
+      if found then
+        assert burst_of(p, trk[t].seq) = burst_of(p, trk[best].seq)
+          "pieces of two bursts of a port ready to commit";
+        if late = (trk[t].seq > trk[best].seq) then
+          best := t;
+        end;
+      else
+        best := t;
+        found := true;
+      end;
     end;
   end;
   return best;
+end;
+
+-- Two pieces of one port can commit, so the late input matters.
+function retire_choice(): boolean;
+var count: 0..NUM_TRK;
+begin
+  for p: port_t do
+    count := 0;
+    for t: trk_t do
+      if trk[t].valid & trk[t].port = p & can_retire(t) then
+        count := count + 1;
+      end;
+    end;
+    if count > 1 then
+      return true;
+    end;
+  end;
+  return false;
 end;
 
 function any_retire(p: port_t): boolean;
@@ -355,8 +473,16 @@ begin
   end;
   for p: port_t do
     issued[p] := 0;
-    committed[p] := 0;
+    for r: piece_t do
+      committed[p][r] := false;
+    end;
+    for b: burst_t do
+      b_live[p][b] := burst_size(p, b);
+    end;
+    b_sent[p] := 0;
   end;
+  undefine first_line;
+  two_ready := false;
   clear_snoop();
 end;
 
@@ -369,10 +495,11 @@ end;
 -- place: port offering a piece (NUM_PORTS for none); data: port whose next
 -- data word arrives; snoop_on, snoop_at: AC handshake and its line;
 -- event_kind: none, fill end, or eviction step (close decision, WriteBack
--- taken by the engine, or B) on event_line.
+-- taken by the engine, or B) on event_line; late: the younger of two pieces
+-- of a port that can commit goes first.
 procedure clock_cycle(place: 0..NUM_PORTS; place_line: line_t; place_span: 1..3;
                       data: 0..NUM_PORTS; snoop_on: boolean; snoop_at: line_t;
-                      event_kind: 0..2; event_line: line_t);
+                      event_kind: 0..2; event_line: line_t; late: boolean);
 var old_lines: array[line_t] of line_t_rec;
 var old_trk: array[trk_t] of trk_rec;
 var old_visible: array[line_t] of line_data_t;
@@ -383,7 +510,8 @@ var commit_now: array[line_t] of boolean;
 var m: byte_mask_t;
 var l: line_t;
 var t: trk_t;
-var q: seq_t;
+var q: piece_t;
+var old_live: array[port_t] of array[burst_t] of seq_t;
 var st: line_e;
 var placed: boolean;
 var fill_line: boolean;
@@ -399,6 +527,7 @@ begin
   old_lines := lines;
   old_trk := trk;
   old_visible := visible;
+  old_live := b_live;
   lookup := snoop_stage = S_LOOKUP;
   given := false;
 
@@ -412,11 +541,27 @@ begin
   for p: port_t do
     retire[p] := any_retire(p);
     if retire[p] then
-      retire_idx[p] := pick_retire(p);
+      retire_idx[p] := pick_retire(p, late);
       retiring[retire_idx[p]] := true;
       commit_now[old_trk[retire_idx[p]].line] := true;
     else
       undefine retire_idx[p];
+    end;
+  end;
+
+  -- B RESPONSES IN AW ORDER
+  -- The head entry answers the cycle after its live count reaches zero.
+  -- BREADY stays high, because no decision of the model reads the B queue.
+  for p: port_t do
+    if b_sent[p] < burst_limit(p) then
+      if old_live[p][b_sent[p] + 1] = 0 then
+        for r: piece_t do
+          if r <= piece_limit(p) & burst_of(p, r) = b_sent[p] + 1 then
+            assert committed[p][r] "B sent before every piece of its burst retired";
+          end;
+        end;
+        b_sent[p] := b_sent[p] + 1;
+      end;
     end;
   end;
 
@@ -483,8 +628,10 @@ begin
         "commit on a line not owned";
       assert !(lookup & snoop_line = old_trk[t].line)
         "commit after the AC handshake and before the snoop completes";
-      assert q = committed[p] + 1 "commit out of order";
-      committed[p] := q;
+      assert !committed[p][q] "piece commits twice";
+      assert older_bursts_done(p, q) "piece commits before an older burst";
+      committed[p][q] := true;
+      b_live[p][burst_of(p, q)] := b_live[p][burst_of(p, q)] - 1;
       for b: byte_t do
         if old_trk[t].span[b] then
           if old_lines[old_trk[t].line].strobe[b] then
@@ -623,16 +770,25 @@ begin
   if placed then
     t := first_free();
     issued[place] := issued[place] + 1;
+    q := issued[place];
     trk[t].valid := true;
     trk[t].port := place;
-    trk[t].seq := issued[place];
+    trk[t].seq := q;
     trk[t].line := place_line;
     trk[t].span := m;
     trk[t].data_done := false;
     trk[t].hold := false;
+
+    -- pieces of the own burst stay out of the row
     for u: trk_t do
       trk[t].row[u] := old_trk[u].valid & old_trk[u].port = place &
+                       burst_of(place, old_trk[u].seq) != burst_of(place, q) &
                        !(ALLOC_RETIRE_BYPASS & retiring[u]);
+    end;
+    if first_of_two(place, q) then
+      first_line := place_line;
+    elsif second_piece(place, q) then
+      undefine first_line;
     end;
     for b: byte_t do
       if m[b] then
@@ -678,6 +834,8 @@ begin
       clear_line(k);
     end;
   end;
+
+  two_ready := retire_choice();
 end;
 
 -- INPUTS OF A CYCLE
@@ -685,92 +843,114 @@ end;
 -- one rule instance. A stalled piece and a step that changes nothing are left
 -- out, because the idle input gives the same cycle. An idle input takes the
 -- line of a busy one and never reads it.
-ruleset data: 0..NUM_PORTS; any_line: line_t do
+ruleset data: 0..NUM_PORTS; any_line: line_t; late: boolean do
   rule "quiet cycle"
+    (!late | two_ready) &
     data_waiting(data)
   ==>
   begin
-    clock_cycle(NUM_PORTS, any_line, 1, data, false, any_line, 0, any_line);
+    clock_cycle(NUM_PORTS, any_line, 1, data, false, any_line, 0, any_line, late);
   end;
 end;
 
-ruleset data: 0..NUM_PORTS; place: port_t; place_line: line_t; place_span: 1..3 do
+ruleset data: 0..NUM_PORTS; place: port_t; place_line: line_t; place_span: 1..3;
+        late: boolean do
   rule "piece"
-    issued[place] < piece_limit(place) & place_fits(place_line, place_span) &
+    (!late | two_ready) &
+    issued[place] < piece_limit(place) &
+    place_fits(place_line, place_span) &
+    span_legal(place, place_line, place_span) &
     data_waiting(data)
   ==>
   begin
-    clock_cycle(place, place_line, place_span, data, false, place_line, 0, place_line);
+    clock_cycle(place, place_line, place_span, data, false, place_line, 0, place_line, late);
   end;
 end;
 
-ruleset data: 0..NUM_PORTS; snoop_at: line_t do
+ruleset data: 0..NUM_PORTS; snoop_at: line_t; late: boolean do
   rule "snoop"
-    snoop_stage = S_IDLE & !lines[snoop_at].rack_due &
+    (!late | two_ready) &
+    snoop_stage = S_IDLE &
+    !lines[snoop_at].rack_due &
     data_waiting(data)
   ==>
   begin
-    clock_cycle(NUM_PORTS, snoop_at, 1, data, true, snoop_at, 0, snoop_at);
+    clock_cycle(NUM_PORTS, snoop_at, 1, data, true, snoop_at, 0, snoop_at, late);
   end;
 end;
 
-ruleset data: 0..NUM_PORTS; event_kind: 1..2; event_line: line_t do
+ruleset data: 0..NUM_PORTS; event_kind: 1..2; event_line: line_t; late: boolean do
   rule "line event"
+    (!late | two_ready) &
     event_acts(event_kind, event_line) &
     data_waiting(data)
   ==>
   begin
-    clock_cycle(NUM_PORTS, event_line, 1, data, false, event_line, event_kind, event_line);
+    clock_cycle(NUM_PORTS, event_line, 1, data, false, event_line, event_kind, event_line, late);
   end;
 end;
 
 ruleset data: 0..NUM_PORTS; place: port_t; place_line: line_t; place_span: 1..3;
-        snoop_at: line_t do
+        snoop_at: line_t; late: boolean do
   rule "piece and snoop"
-    snoop_stage = S_IDLE & !lines[snoop_at].rack_due &
-    issued[place] < piece_limit(place) & place_fits(place_line, place_span) &
+    (!late | two_ready) &
+    snoop_stage = S_IDLE &
+    !lines[snoop_at].rack_due &
+    issued[place] < piece_limit(place) &
+    place_fits(place_line, place_span) &
+    span_legal(place, place_line, place_span) &
     data_waiting(data)
   ==>
   begin
-    clock_cycle(place, place_line, place_span, data, true, snoop_at, 0, place_line);
+    clock_cycle(place, place_line, place_span, data, true, snoop_at, 0, place_line, late);
   end;
 end;
 
 ruleset data: 0..NUM_PORTS; place: port_t; place_line: line_t; place_span: 1..3;
-        event_kind: 1..2; event_line: line_t do
+        event_kind: 1..2; event_line: line_t; late: boolean do
   rule "piece and line event"
-    issued[place] < piece_limit(place) & place_fits(place_line, place_span) &
+    (!late | two_ready) &
+    issued[place] < piece_limit(place) &
+    place_fits(place_line, place_span) &
+    span_legal(place, place_line, place_span) &
     event_acts(event_kind, event_line) &
     data_waiting(data)
   ==>
   begin
-    clock_cycle(place, place_line, place_span, data, false, place_line, event_kind, event_line);
+    clock_cycle(place, place_line, place_span, data, false, place_line, event_kind, event_line, late);
   end;
 end;
 
-ruleset data: 0..NUM_PORTS; snoop_at: line_t; event_kind: 1..2; event_line: line_t do
+ruleset data: 0..NUM_PORTS; snoop_at: line_t; event_kind: 1..2; event_line: line_t;
+        late: boolean do
   rule "snoop and line event"
-    snoop_stage = S_IDLE & !lines[snoop_at].rack_due &
+    (!late | two_ready) &
+    snoop_stage = S_IDLE &
+    !lines[snoop_at].rack_due &
     !(event_kind = 1 & event_line = snoop_at) &
     event_acts(event_kind, event_line) &
     data_waiting(data)
   ==>
   begin
-    clock_cycle(NUM_PORTS, snoop_at, 1, data, true, snoop_at, event_kind, event_line);
+    clock_cycle(NUM_PORTS, snoop_at, 1, data, true, snoop_at, event_kind, event_line, late);
   end;
 end;
 
 ruleset data: 0..NUM_PORTS; place: port_t; place_line: line_t; place_span: 1..3;
-        snoop_at: line_t; event_kind: 1..2; event_line: line_t do
+        snoop_at: line_t; event_kind: 1..2; event_line: line_t; late: boolean do
   rule "piece, snoop and line event"
-    snoop_stage = S_IDLE & !lines[snoop_at].rack_due &
+    (!late | two_ready) &
+    snoop_stage = S_IDLE &
+    !lines[snoop_at].rack_due &
     !(event_kind = 1 & event_line = snoop_at) &
-    issued[place] < piece_limit(place) & place_fits(place_line, place_span) &
+    issued[place] < piece_limit(place) &
+    place_fits(place_line, place_span) &
+    span_legal(place, place_line, place_span) &
     event_acts(event_kind, event_line) &
     data_waiting(data)
   ==>
   begin
-    clock_cycle(place, place_line, place_span, data, true, snoop_at, event_kind, event_line);
+    clock_cycle(place, place_line, place_span, data, true, snoop_at, event_kind, event_line, late);
   end;
 end;
 
@@ -793,12 +973,12 @@ invariant "held lines never take new pieces while closing"
                      lines[trk[t].line].state != L_SNOOPED)
   endforall;
 
-liveness "every piece commits"
-  forall p: port_t do committed[p] = piece_limit(p) endforall;
+liveness "every piece commits and every burst gets its B"
+  all_done();
 
 -- A finished run starts again, so only an unfinished run can stall.
 rule "finished run restarts"
-  (forall p: port_t do committed[p] = piece_limit(p) endforall) & snoop_stage = S_IDLE &
+  all_done() & snoop_stage = S_IDLE &
   (forall l: line_t do lines[l].state = L_FREE endforall)
 ==>
 begin
