@@ -4,7 +4,7 @@
 const
   NUM_STREAMS: 2;
   NUM_LINES: 4;
-  MAX_WRITES: 2;         -- writes one stream may issue in a run
+  MAX_WRITES: 2;         -- pieces one stream may issue in a run
   RUN_WRITES: 3;         -- writes both streams issue in a run
   MAX_AGENT_OPS: 1;      -- CPU and third-party requests that reach the interconnect
   RACK_HOLD: true;
@@ -87,6 +87,7 @@ type
 var
   writes: array[stream_t] of array[seq_t] of write_t;
   issued: array[stream_t] of value_t;
+  joined: array[stream_t] of boolean;  -- the second piece belongs to the first burst
   bridge: array[line_t] of bridge_line_t;
   cpu: array[line_t] of cpu_line_t;
   memory: array[line_t] of data_t;
@@ -119,10 +120,16 @@ begin
   return w.state = W_PLACED | w.state = W_DATA;
 end;
 
+-- Pieces of one burst do not wait for each other.
+function older_burst(s: stream_t; j: seq_t; k: seq_t): boolean;
+begin
+  return j < k & !joined[s];
+end;
+
 function older_done(s: stream_t; k: seq_t): boolean;
 begin
   for j: seq_t do
-    if j < k & writes[s][j].state != W_COMMITTED then
+    if older_burst(s, j, k) & writes[s][j].state != W_COMMITTED then
       return false;
     end;
   end;
@@ -142,7 +149,7 @@ end;
 function older_dropped(s: stream_t; k: seq_t): boolean;
 begin
   for j: seq_t do
-    if j < k & writes[s][j].state = W_DROPPED then
+    if older_burst(s, j, k) & writes[s][j].state = W_DROPPED then
       return true;
     end;
   end;
@@ -237,8 +244,8 @@ begin
   undefine writes[s][k].full;
 end;
 
--- Drop every live write of the line, then every younger write of a stream
--- behind a dropped one.
+-- Drop every live write of the line, then every write of a younger burst of
+-- a stream behind a dropped one.
 procedure drop_line(l: line_t);
 begin
   for s: stream_t do
@@ -293,6 +300,7 @@ procedure reset_all();
 begin
   for s: stream_t do
     issued[s] := 0;
+    joined[s] := false;
     for k: seq_t do
       retire_write(s, k, W_IDLE);
     end;
@@ -324,9 +332,13 @@ begin
 end;
 
 -- DEVICE WRITES
-ruleset s: stream_t; l: line_t; f: boolean do
+-- With j set, the second piece of a stream belongs to the burst of the first
+-- and lies in another line. The link only matters while the first piece is
+-- live, so it is not offered otherwise and forgotten when that piece commits.
+ruleset s: stream_t; l: line_t; f: boolean; j: boolean do
   rule "device places a write"
     issued[s] < MAX_WRITES & run_issued() < RUN_WRITES &
+    (!j | (issued[s] = 1 & live(writes[s][1]) & writes[s][1].line != l)) &
     (stream_dropped(s) |
      bridge[l].state = BL_FREE |
      ((bridge[l].state = BL_REQUESTING | bridge[l].state = BL_OWNED |
@@ -336,6 +348,7 @@ ruleset s: stream_t; l: line_t; f: boolean do
   begin
     k := issued[s] + 1;
     issued[s] := k;
+    joined[s] := j;
     if stream_dropped(s) then
       writes[s][k].state := W_DROPPED;
     else
@@ -378,6 +391,9 @@ ruleset s: stream_t; k: seq_t do
     bridge[l].image_valid := true;
     bridge[l].dirty := true;
     retire_write(s, k, W_COMMITTED);
+    if k = 1 then
+      joined[s] := false;
+    end;
     if bridge[l].hold[s] = k then
       bridge[l].hold[s] := 0;
     end;
