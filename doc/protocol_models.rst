@@ -28,16 +28,24 @@ issues MakeInvalid (ReadOnce and CleanInvalid can be enabled with
 a message that arrives in a state that does not expect it fails an
 assertion.
 
+A write is one burst and is placed as line pieces. When a stream places its
+second piece, a rule input says whether the piece belongs to the burst of the
+first one, which then must be live and in another line. Pieces of one burst
+are not ordered with each other, so both can be stream heads that issue
+MakeUnique and hold RACK, and a drop of one does not take the other. The
+link matters only while the first piece is live, so it is forgotten when that
+piece commits.
+
 Streams and lines are scalarsets, so rumur keeps one state for every
 renaming of either. To keep the streams symmetric, the model gives a run a
-budget of three writes, and each stream may issue at most two of them. A write
+budget of three pieces, and each stream may issue at most two of them. A piece
 forgets its line and kind once it commits or is dropped, a line forgets its
 request kind once the answer arrives, and a channel slot holds no fields
 while it is empty.
 
-Line data are abstracted to the sequence number of the last write of each
+Line data are abstracted to the sequence number of the last piece of each
 stream that reached the line, plus one bit that CPU stores flip. A full-line
-write overwrites every field. The model keeps the committed value of every
+piece overwrites every field. The model keeps the committed value of every
 line (``visible``), updated only at commit and by CPU stores, and checks it
 against every copy.
 
@@ -51,31 +59,33 @@ single writer                 invariant: a line held by the bridge has no CPU
 data                          invariant: a valid CPU copy equals the committed
                               value, and a quiet line holds it in its owner or
                               in memory
-order                         invariant and commit assertion: a write commits
-                              only after every older write of its stream, and
-                              never behind a dropped one
+order                         invariant and commit assertion: a piece commits
+                              only after every piece of the older bursts of its
+                              stream, and never behind a dropped one
 exactly once                  the two data checks above, with the liveness
                               check below
 no deadlock                   rumur deadlock check, and liveness: from every
-                              state all writes can end committed or dropped
+                              state all pieces can end committed or dropped
 ============================  ================================================
 
-The model covers the stream-head MakeUnique rule, RACK held until the writes
+The model covers the stream-head MakeUnique rule, RACK held until the pieces
 that were eligible at the ownership response commit, the re-request of a
-lost line, an ownership error with the drop of younger writes in the stream,
-and the race of a snoop against an eviction.
+lost line, an ownership error with the drop of younger bursts in the stream
+and not of the other piece of the failed burst, and the race of a snoop
+against an eviction.
 
 Pipeline model
 --------------
 
-The model has two ports, two lines, three tracker entries and two bytes per
+The model has two ports, two lines, four tracker entries and two bytes per
 line. Every clock cycle fires one rule whose parameters are the cycle's
 inputs: the port offering a piece with its line and byte span, the port whose
-next data word arrives, an AC handshake and its line, and a fill end or an
-eviction step on a line. An eviction step is a close decision (for any
-reason, a read that closes the line included), the WriteBack taken by the
-ACE engine, or its B. The rule computes every decision from flop state and
-writes the tables at the edge.
+next data word arrives, an AC handshake and its line, a fill end or an
+eviction step on a line, and which of two pieces of a port that can commit
+goes first. An eviction step is a close decision (for any reason, a read
+that closes the line included), the WriteBack taken by the ACE engine, or
+its B. The rule computes every decision from flop state and writes the
+tables at the edge.
 
 The tables are the line state, the span mask of live entries, the strobe
 mask of received bytes, the ``sel`` mask, the two data slots, the
@@ -84,6 +94,19 @@ dependency bits and RACK hold. Placement is one piece per cycle, retire is up
 to one per port per cycle, and a fill makes the line owned at the edge of its
 last beat.
 
+Port 0 sends two bursts per run. The first has two pieces, the last byte of
+one line and the first byte of the other, and the second is one piece in
+either line. Port 1 sends one single-piece burst. A new row holds the live
+entries of the older bursts of its port and never a piece of its own burst.
+
+Each port has a B queue with one entry per burst in AW order. The entry's
+count of live pieces is loaded before the first piece is placed, as in the
+decode stage, and every retire report takes one off. The head entry answers
+in the cycle after its count reaches zero. BREADY stays high, because no
+decision in the model reads the B queue. Neither the retire condition nor the
+RACK hold has a device term, so a device holding BREADY low would change no
+cycle of the model.
+
 Each mix of idle and busy inputs has a ruleset of its own, so every cycle is
 exactly one rule instance. A piece that would stall, and a fill end or
 eviction step that would change nothing, are not offered, because the idle
@@ -91,9 +114,13 @@ input gives the same next state.
 
 Lines and tracker entries are scalarsets, so rumur keeps one state for every
 renaming of either. A piece takes any free entry. This loses nothing,
-because a free entry holds no field and no row bit points at it, and only
-the oldest entry of a port can have a clear row. The model asserts the
-latter at every retire.
+because a free entry holds no field and no row bit points at it. Only the
+pieces of the oldest live burst of a port can have a clear row, and the
+model asserts this at every retire. The tracker picks among them in
+round-robin order over entry numbers, which the scalarset hides, so a cycle
+input picks instead. A flag computed at the end of every cycle says whether
+two pieces of a port can commit, and the input is offered only then. The
+flag is a function of the other fields and adds no states.
 
 A slot byte that holds neither the visible byte nor a received one is
 undefined. This covers the old visible byte once a commit flips ``sel``,
@@ -125,8 +152,10 @@ AC and the interconnect does not snoop a line between R and RACK.
 
 The model checks that:
 
-* a write commits only on an owned, unlocked line, in placement order per
-  port, and never into the snooped line in the lookup cycle;
+* a piece commits exactly once, only on an owned, unlocked line, only after
+  every piece of the older bursts of its port, and never into the snooped
+  line in the lookup cycle;
+* a burst's B leaves only after every piece of the burst has committed;
 * the visible slot of an owned line equals the committed image;
 * CD data equal the committed image, which includes the commits of the
   handshake cycle, and the registered dirty bit equals the line image at the
@@ -136,7 +165,7 @@ The model checks that:
   fill completes after the handshake;
 * no snoop meets a RACK hold, and no entry lives in a closing, evicting or
   snooped line;
-* every piece commits.
+* every piece commits and every burst gets its B.
 
 The dirty bit is not a table of its own. A line counts as dirty once its
 image differs from the reset value of memory, which stands for a fill with
@@ -168,7 +197,7 @@ behaves as follows:
 
 Other decisions:
 
-* A drop poisons only the younger writes of the stream. A MakeUnique line is
+* A drop poisons only the younger bursts of the stream. A MakeUnique line is
   only requested for a stream head, and a head is never dropped by anything
   but its own request's error, so a MakeUnique line is never left owned
   without a valid image.
@@ -188,6 +217,11 @@ Other decisions:
   into it leaves the line lost, not free.
 * A commit in the cycle of an AC handshake is ordered before the snoop, so
   the CD data contain it and PassDirty counts it.
+* The tracker may retire the two pieces of a burst in either order when both
+  are ready in one cycle, and the model checks both.
+* A piece whose line was answered for MakeUnique commits even when the other
+  piece of its burst is dropped. The interface leaves the outcome of such a
+  piece free, but dropping it repeats MM-1 within one burst (see below).
 
 Findings and directed tests
 ---------------------------
@@ -231,6 +265,23 @@ cycle that an older piece of its port commits keeps a row bit that nothing
 clears, so it never commits. Its directed test is a strict stream whose
 second piece is placed in the cycle its first piece commits.
 
+The burst rules gave no new finding in either model. Three faults planted in
+copies show that the checks see them, and their traces give the cases for
+directed tests:
+
+* A row that leaves out the second piece of the older burst. Port 0 places
+  A1 in the last byte of line X and A2 in the first byte of line Y, then a
+  one-piece burst B in byte 0 of X. X is owned first, A1 commits, and B
+  commits while A2 still waits for Y. The retire assertion finds it, and
+  with that assertion removed so does the order check.
+* A B entry that answers when the last piece of its burst retires, as in
+  release 1.0. A snoop holds X while Y is filled, A2 commits first and the B
+  leaves before A1 has committed.
+* A drop that also takes the other piece of the burst. A strict burst of two
+  full lines issues MakeUnique for both. Line Q is answered and line P gets
+  an error, the drop takes the piece of Q with it, and a partial write of
+  the other stream then commits into Q, which has no valid image.
+
 The registered snoop lookup gave no new finding. We looked in particular at
 the events that the freeze does not hold in the handshake and lookup cycles
 (a B that releases the line, a fill that ends, a placement, a close
@@ -243,79 +294,90 @@ and ``wr_shown_unless_frozen_a``).
 Sizes, cuts and run times
 -------------------------
 
-The message run times are wall times with rumur ``--threads 1`` or
-``--threads 2``. ``make model`` uses every core and stops each model after five minutes. The
-message runs were timed on a shared machine whose load left each thread
-about a third of a core. The four-line run used 93 s of CPU time on one
-thread and 88 s on two.
+Every figure below comes from ``make model`` or from the same commands
+(``make model MODELS=hb_pipeline`` for one model alone), on a machine shared
+with other jobs at a load average of 15 to 25 on eight cores. rumur uses all
+eight cores for the search, and the liveness check after it runs on one
+thread. The model time is the one the model binary reports, which ``make
+model`` stops after 300 s.
 
-=======================================  ==========  ==========  ===========  =========
-run                                      states      one thread  two threads  result
-=======================================  ==========  ==========  ===========  =========
-message, four lines (shipped)            631,942     319 s       206 s        no error
-message, three lines                     528,462                 114 s        no error
-message, ``RACK_HOLD`` false             18,628      3 s                      MM-2
-message, ``CANCEL_CLOSING`` false        58,509      6 s                      MM-3
-=======================================  ==========  ==========  ===========  =========
+=================================  ==========  ==========  ==========
+run                                states      model       result
+=================================  ==========  ==========  ==========
+message, four lines                911,598     149 s       no error
+pipeline                           97,887      93 s        no error
+=================================  ==========  ==========  ==========
 
-The message model runs at two streams and four lines. Writes touch at most
-three lines in a run, so with symmetric lines the fourth line adds about a
-fifth more states than three lines. The remaining cuts leave out:
+The whole target took 282 s for both models at a load average of 18 to 20.
 
-* a second write on both streams in one run (three writes per run, at most
-  two on one stream), and a second agent request in one run;
-* data arriving after placement (a write is data-complete when placed);
-* ReadOnce and CleanInvalid snoops from the third party;
-* the sticky drop clear, so a stream stays dropped for the rest of a run;
-* relaxed streams and same-ID ordering (both streams are strict);
-* WriteNoSnoop lines, reads, and reconfiguration.
-
-The pipeline figures are from ``make model`` (``make model
-MODELS=hb_pipeline`` for the model alone), which lets rumur use all eight
-cores for the search. The liveness check after the search runs on one
-thread. The machine was shared with other jobs at a load average of 13 to
-17, and the loaded run added eight busy loops to that. The model time is the
-one the model binary reports, which ``make model`` stops after 300 s. The
-time of the whole target adds rumur and gcc.
-
-=================================  ==========  ==========  ===============  ==========
-run                                states      model       ``make model``   result
-=================================  ==========  ==========  ===============  ==========
-pipeline, shared machine           87,440      33 s        56 s             no error
-pipeline, eight busy loops added   87,440      126 s       211 s            no error
-=================================  ==========  ==========  ===============  ==========
-
-Each decision is shown by counterexample on a copy of the model with its
-option set to false, built and run as ``make model`` does, on the shared
-machine. These runs stop at the first error, so their state counts depend
-on the thread timing. The ``ALLOC_RETIRE_BYPASS`` run ends in the liveness
+Each decision and each planted fault is run on a copy of the model, with the
+option set to false or the fault written in, built and run as ``make model``
+does. These runs stop at the first error, so their state counts depend on
+the thread timing. The ``ALLOC_RETIRE_BYPASS`` run ends in the liveness
 check after a full search.
 
-==========================================  ==========  ========  ===========================
-option set to false                         states      time      result
-==========================================  ==========  ========  ===========================
-``FREEZE_COMMITS``                          10,114      1 s       commit in lookup cycle
-``FREEZE_WRITES``                           3,369       < 1 s     owned line not stolen
-``DIRTY_WITH_COMMITS``                      3,226       < 1 s     PassDirty misses commit
-``PLACE_BYPASS``                            3,614       < 1 s     PM-1
-``COMMIT_OK_NEXT``                          3,822       < 1 s     PM-3
-``ALLOC_RETIRE_BYPASS``                     113,367     73 s      stale row bit, no commit
-==========================================  ==========  ========  ===========================
+==========================================  ==========  ========  =====================================
+message copy                                states      time      result
+==========================================  ==========  ========  =====================================
+``RACK_HOLD`` false                         39,536      2 s       MM-2
+``CANCEL_CLOSING`` false                    62,006      4 s       MM-3
+drop takes the other piece of the burst     190,951     15 s      partial write into a MakeUnique line
+==========================================  ==========  ========  =====================================
 
-With ``RACK_HOLD`` false the pipeline model finds no error (87,376 states),
-because its interconnect never snoops a line before RACK. The hold is shown
-by MM-2 in the message model.
+==========================================  ==========  ========  =====================================
+pipeline copy                               states      time      result
+==========================================  ==========  ========  =====================================
+``FREEZE_COMMITS`` false                    468         1 s       commit in lookup cycle
+``FREEZE_WRITES`` false                     890         < 1 s     owned line not stolen
+``DIRTY_WITH_COMMITS`` false                2,026       < 1 s     PassDirty misses commit
+``PLACE_BYPASS`` false                      469         1 s       PM-1
+``COMMIT_OK_NEXT`` false                    3,472       1 s       PM-3
+``ALLOC_RETIRE_BYPASS`` false               145,738     254 s     stale row bit, no commit
+row without the older burst's second piece  4,138       1 s       two bursts of a port ready
+same, retire assertion removed              3,807       1 s       piece before an older burst
+B when the burst's last piece retires       4,293       1 s       B before every piece retired
+==========================================  ==========  ========  =====================================
+
+With ``RACK_HOLD`` false the pipeline model finds no error (98,804 states,
+113 s), because its interconnect never snoops a line before RACK. The hold
+is shown by MM-2 in the message model. The ``ALLOC_RETIRE_BYPASS`` copy keeps
+stale row bits and so has more states than the shipped model, and it is the
+slowest run at this load.
 
 Most of the time goes to the liveness check. It expands every state that
 the search did not already link to a finished run, and expanding a state
 costs one guard for every rule instance, so the instance count matters as
-much as the state count. Under load the single thread of the liveness
-check takes most of the run (about 100 s of the 126 s above).
+much as the state count. The pick input doubles the instances, and its
+guard tests the stored flag first, so an instance that does not apply costs
+one test.
+
+The message model runs at two streams and four lines. The link between the
+two pieces of a burst adds about two fifths to the states of the release 1.0
+model (631,942). The remaining cuts leave out:
+
+* a second piece on both streams in one run (three pieces per run, at most
+  two on one stream), so a younger burst behind a two-piece burst is left to
+  the pipeline model, and a second agent request in one run;
+* data arriving after placement (a piece is data-complete when placed);
+* ReadOnce and CleanInvalid snoops from the third party;
+* the sticky drop clear, so a stream stays dropped for the rest of a run;
+* relaxed streams and same-ID ordering (both streams are strict);
+* B responses, WriteNoSnoop pieces and their errors, reads, and
+  reconfiguration.
 
 The pipeline model leaves out MakeUnique, ownership errors and drops, device
-data spread over several words, the RAM read port arbitration and the ingress
-W path. Port 0 issues two pieces per run and port 1 one, and writes come from
-one strict stream per port. Every snoop invalidates (ReadOnce is left out),
-the snoop lock ends in the cycle after the lookup as if CR and all CD words
-were taken at once, and a line keeps its address, so line reuse under a
-new tag is not modelled.
+data spread over several words, the RAM read port arbitration and the
+ingress W path. It also leaves out WriteNoSnoop pieces, so the joint issue
+of a non-coherent burst, its admission limit and the drop of a WriteNoSnoop
+piece without the rest of its burst are not model checked here. The message
+model checks the same drop rule for ownership errors. Port 0 sends a
+two-piece burst and a one-piece burst per run and port 1 one piece, from one
+strict stream per port. The pieces of the two-piece burst have fixed spans,
+so full-line pieces, two pieces of one burst in one line (a WRAP burst with
+three pieces) and longer bursts are left out. Free spans more than triple
+the state count (310,708 states with three tracker entries). Four entries
+hold every piece of a run, so a full tracker never stalls a placement, and
+BREADY never goes low. Every snoop invalidates (ReadOnce is left out), the
+snoop lock ends in the cycle after the lookup as if CR and all CD words were
+taken at once, and a line keeps its address, so line reuse under a new tag
+is not modelled.
