@@ -296,7 +296,7 @@ Sizes, cuts and run times
 
 Every figure below comes from ``make model`` or from the same commands
 (``make model MODELS=hb_pipeline`` for one model alone), on a machine shared
-with other jobs at a load average of 15 to 25 on eight cores. rumur uses all
+with other jobs at a load average of 14 to 25 on eight cores. rumur uses all
 eight cores for the search, and the liveness check after it runs on one
 thread. The model time is the one the model binary reports, which ``make
 model`` stops after 300 s.
@@ -304,11 +304,11 @@ model`` stops after 300 s.
 =================================  ==========  ==========  ==========
 run                                states      model       result
 =================================  ==========  ==========  ==========
-message, four lines                911,598     149 s       no error
-pipeline                           97,887      93 s        no error
+message, four lines                911,598     112 s       no error
+pipeline                           97,887      84 s        no error
 =================================  ==========  ==========  ==========
 
-The whole target took 282 s for both models at a load average of 18 to 20.
+The whole target took 234 s for both models at a load average of 14 to 16.
 
 Each decision and each planted fault is run on a copy of the model, with the
 option set to false or the fault written in, built and run as ``make model``

@@ -5,7 +5,7 @@ const
   NUM_STREAMS: 2;
   NUM_LINES: 4;
   MAX_WRITES: 2;         -- pieces one stream may issue in a run
-  RUN_WRITES: 3;         -- writes both streams issue in a run
+  RUN_WRITES: 3;         -- pieces both streams issue in a run
   MAX_AGENT_OPS: 1;      -- CPU and third-party requests that reach the interconnect
   RACK_HOLD: true;
   CANCEL_CLOSING: true;
@@ -332,13 +332,13 @@ begin
 end;
 
 -- DEVICE WRITES
--- With j set, the second piece of a stream belongs to the burst of the first
--- and lies in another line. The link only matters while the first piece is
--- live, so it is not offered otherwise and forgotten when that piece commits.
-ruleset s: stream_t; l: line_t; f: boolean; j: boolean do
+-- A second piece that joins the burst of the first lies in another line.
+-- The link only matters while the first piece is live, so it is not offered
+-- otherwise and is forgotten when that piece commits.
+ruleset s: stream_t; l: line_t; f: boolean; joins: boolean do
   rule "device places a write"
     issued[s] < MAX_WRITES & run_issued() < RUN_WRITES &
-    (!j | (issued[s] = 1 & live(writes[s][1]) & writes[s][1].line != l)) &
+    (!joins | (issued[s] = 1 & live(writes[s][1]) & writes[s][1].line != l)) &
     (stream_dropped(s) |
      bridge[l].state = BL_FREE |
      ((bridge[l].state = BL_REQUESTING | bridge[l].state = BL_OWNED |
@@ -348,7 +348,7 @@ ruleset s: stream_t; l: line_t; f: boolean; j: boolean do
   begin
     k := issued[s] + 1;
     issued[s] := k;
-    joined[s] := j;
+    joined[s] := joins;
     if stream_dropped(s) then
       writes[s][k].state := W_DROPPED;
     else
