@@ -278,87 +278,311 @@ class hb_tb_evict_cancel_test extends hb_tb_snoop_test;
   endtask
 endclass
 
-// B QUEUE FULL AND A LONG RACK HOLD
-// Port 0 holds BREADY low until its B queue is full. Writes to a new line
-// then become ready before the line is owned, but cannot commit without B
-// credit, so RACK for the line must wait until BREADY rises.
-class hb_tb_b_queue_rack_hold_test extends hb_tb_test;
-  longint rack_cycles[$];
-  longint last_own_beat;
-  bit watching;
+// B ENTRY MONITOR
+// Counts the reserved B entries of one port as AW handshakes minus B
+// handshakes, and checks AWREADY and the B order against that count.
+class hb_tb_b_entry_monitor;
+`ifdef HB_NUM_TRK
+  localparam int Entries = `HB_NUM_TRK + 8;
+`else
+  localparam int Entries = 40;
+`endif
+
+  int                         port;
+  virtual hb_tb_dev_if        vif;
+  virtual hb_tb_sys_if        sys;
+  bit                  [ 3:0] unanswered   [$];  // AW IDs in acceptance order
+  longint                     aw_total;
+  longint                     b_total;
+  longint                     last_aw_cycle;
+  longint                     last_b_cycle;
+  int                         stall_cycles;  // AWVALID without AWREADY, current run
+  longint                     full_cycles;
+  string                      errors       [$];
+
+  function new(int port, virtual hb_tb_dev_if vif, virtual hb_tb_sys_if sys);
+    this.port = port;
+    this.vif  = vif;
+    this.sys  = sys;
+  endfunction
+
+  function int reserved();
+    return unanswered.size();
+  endfunction
+
+  function void note(string reason);
+    if (errors.size() < 20) $display("[%0d] ERROR port %0d: %s", sys.cycle, port, reason);
+    errors.push_back(reason);
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge sys.clk);
+      if (sys.rst_n !== 1'b1) begin
+        unanswered.delete();
+        stall_cycles = 0;
+        continue;
+      end
+
+      if (reserved() == Entries) begin
+        full_cycles++;
+        if (vif.awready !== 1'b0)
+          note($sformatf("AWREADY high with all %0d B entries reserved", Entries));
+      end
+      if (vif.awvalid === 1'b1 && vif.awready !== 1'b1) stall_cycles++;
+      else stall_cycles = 0;
+
+      if (vif.bvalid === 1'b1 && vif.bready === 1'b1) begin
+        if (unanswered.size() == 0) note("B with every AW already answered");
+        else if (vif.bid !== unanswered[0])
+          note($sformatf("B for ID %0h while the oldest unanswered AW has ID %0h", vif.bid,
+                         unanswered[0]));
+        if (unanswered.size() != 0) void'(unanswered.pop_front());
+        b_total++;
+        last_b_cycle = sys.cycle;
+      end
+      if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
+        unanswered.push_back(vif.awid);
+        aw_total++;
+        last_aw_cycle = sys.cycle;
+        if (unanswered.size() > Entries)
+          note($sformatf("%0d AWs unanswered, more than the %0d B entries", unanswered.size(),
+                         Entries));
+      end
+    end
+  endtask
+endclass
+
+// B ENTRY TEST BASE
+class hb_tb_b_entry_test extends hb_tb_test;
+  localparam int StopCycles = 300;  // AWVALID without AWREADY that counts as stopped
+  hb_tb_b_entry_monitor monitors[TB_PORTS];
 
   function new(hb_tb_env env);
     super.new(env);
   endfunction
 
-  // Fills of the writes stuck behind the full B queue hold their RACK as
-  // well, so no RACK at all may come while BREADY is low.
-  task watch_ace();
-    forever begin
+  function void start_monitors();
+    for (int port = 0; port < TB_PORTS; port++) begin
+      monitors[port] = new(port, env.dev[port].vif, env.sys);
+      fork
+        monitors[port].run();
+      join_none
+    end
+  endfunction
+
+  function bit aw_all_sent(int port);
+    return env.dev[port].aw_queue.size() == 0 && env.dev[port].aw_item == null;
+  endfunction
+
+  // Returns once AW of the port has stayed stalled for stop_cycles, and
+  // checks that every B entry is reserved at that point and not before.
+  task wait_stop(int port, int stop_cycles = StopCycles, int limit = 8000);
+    hb_tb_b_entry_monitor monitor = monitors[port];
+    int waited = 0;
+    while (monitor.stall_cycles < stop_cycles) begin
       @(posedge env.sys.clk);
-      if (!watching) continue;
-      if (env.ace.vif.rvalid === 1'b1 && env.ace.vif.rready === 1'b1 &&
-          env.ace.vif.rlast === 1'b1 && env.ace.vif.rid[ACE_CLASS_BIT] == 1'b0) begin
-        last_own_beat = env.sys.cycle;
+      waited++;
+      if (aw_all_sent(port)) begin
+        monitor.note($sformatf("every AW taken with BREADY low, %0d entries reserved, no stop at %0d",
+                               monitor.reserved(), hb_tb_b_entry_monitor::Entries));
+        return;
       end
-      if (env.ace.vif.rack === 1'b1) rack_cycles.push_back(env.sys.cycle);
+      if (waited > limit) tb_fail($sformatf("port %0d AW neither stopped nor done", port));
+    end
+    if (monitor.reserved() != hb_tb_b_entry_monitor::Entries)
+      monitor.note($sformatf("AW stopped with %0d B entries reserved, expected %0d",
+                             monitor.reserved(), hb_tb_b_entry_monitor::Entries));
+  endtask
+
+  function void check_monitors(string what);
+    for (int port = 0; port < TB_PORTS; port++) begin
+      if (monitors[port].errors.size() != 0)
+        tb_fail($sformatf("%s, port %0d: %s (%0d errors)", what, port, monitors[port].errors[0],
+                          monitors[port].errors.size()));
+    end
+  endfunction
+endclass
+
+// B ENTRIES RESERVED AND RACK WITHOUT THE DEVICE
+// Port 0 holds BREADY low while its bursts reserve every B entry, the last
+// six of them writing a new line whose fill is held back, and two more
+// bursts wait at AW. Once AW has stopped and port 1 has had its Bs, the fill
+// is released. RACK must follow within the bound although BREADY is still
+// low, and ReadOnce snoops must find the written bytes in the line. When
+// BREADY rises the Bs of port 0 leave in AW order.
+class hb_tb_b_queue_rack_hold_test extends hb_tb_b_entry_test;
+  localparam int RackBound = 48;
+  localparam int Targets = 6;
+  localparam bit [31:0] NoWindow = 32'h9000_0000;
+
+  function new(hb_tb_env env);
+    super.new(env);
+  endfunction
+
+  function hb_tb_ace_txn own_request(bit [25:0] line);
+    foreach (env.ace.reads[index]) begin
+      if (env.ace.reads[index].line == line && !env.ace.reads[index].is_plain_read())
+        return env.ace.reads[index];
+    end
+    return null;
+  endfunction
+
+  // The first `settled` writes must be visible, the others may or may not
+  // have committed yet.
+  task check_visible(bit [31:0] line, hb_tb_burst writes[$], int settled, string when);
+    hb_tb_snoop snoop;
+    bit [7:0] bytes[TB_LINE_BYTES];
+    bit [7:0] old_value[TB_LINE_BYTES];
+    bit [7:0] new_value[TB_LINE_BYTES];
+    bit optional[TB_LINE_BYTES];
+    int waited = 0;
+    snoop = new(line, ACSNOOP_READ_ONCE);
+    env.ace.snoop_queue.push_back(snoop);
+    while (!snoop.done) begin
+      @(posedge env.sys.clk);
+      waited++;
+      if (waited > 500) tb_fail($sformatf("ReadOnce snoop %s not answered", when));
+    end
+    if (!snoop.crresp[CR_DATA_TRANSFER]) begin
+      monitors[0].note($sformatf("ReadOnce snoop %s answered %05b without data", when,
+                                 snoop.crresp));
+      return;
+    end
+    snoop.line_bytes(bytes);
+
+    for (int offset = 0; offset < TB_LINE_BYTES; offset++) begin
+      old_value[offset] = env.ace.read_byte(line + 32'(offset));
+      new_value[offset] = old_value[offset];
+      optional[offset]  = 0;
+    end
+    foreach (writes[index]) begin
+      hb_tb_burst item = writes[index];
+      for (int beat = 0; beat <= int'(item.len); beat++) begin
+        bit [31:0] first = beat_address(item.addr, item.len, item.size, item.burst, beat);
+        for (int lane = 0; lane < TB_AXI_STRB_W; lane++) begin
+          int offset;
+          if (!item.strb[beat][lane]) continue;
+          offset = int'({first[5:3], 3'(lane)});
+          new_value[offset] = item.data[beat][8*lane+:8];
+          optional[offset]  = index >= settled;
+        end
+      end
+    end
+
+    for (int offset = 0; offset < TB_LINE_BYTES; offset++) begin
+      if (bytes[offset] == new_value[offset]) continue;
+      if (optional[offset] && bytes[offset] == old_value[offset]) continue;
+      monitors[0].note($sformatf("snoop %s: byte %08h is %02h, expected %02h", when,
+                                 line + 32'(offset), bytes[offset], new_value[offset]));
+      return;
     end
   endtask
 
   task one_round(int round, int hold_cycles);
+    hb_tb_b_entry_monitor monitor = monitors[0];
+    hb_tb_burst targets[$];
+    hb_tb_ace_txn fill;
+    bit [31:0] fillers;
     bit [31:0] line;
-    longint release_cycle;
+    bit [31:0] first_error;
+    longint port1_before;
+    longint last_beat;
+    bit strict;
     int waited;
-    line = 32'h2000_5000 + 32'(64 * round);
+
+    strict  = round % 2 == 1;
+    fillers = 32'h2000_6000 + 32'(32'h200 * round);
+    line    = (strict ? 32'h1000_5000 : 32'h2000_5000) + 32'(64 * round);
+    first_error = NoWindow + 32'(128 * round);
+    env.ace.own_delay[line_of(line)] = 1_000_000;
     env.dev[0].b_ready_pct = 0;
-    for (int index = 0; index < 16; index++)
-      env.send(0, env.make_burst(0, 4'(index % 8), 32'h2000_6000 + 32'(64 * (16 * round + index)),
-                                 0, 3, BURST_INCR));
-    env.cycles(400);
 
-    // Error bursts are answered from the ingress, behind the normal B
-    // responses already waiting.
-    for (int index = 0; index < 2; index++)
-      env.send(0, env.make_burst(0, 4'(12 + index), 32'h9000_0000 + 32'(64 * index), 0, 3,
-                                 BURST_INCR));
-    env.cycles(40);
+    // Single-beat fillers with two error bursts among them
+    for (int index = 0; index < hb_tb_b_entry_monitor::Entries - Targets; index++) begin
+      if (index == 10 || index == 25)
+        env.send(0, env.make_burst(0, 4'(index == 10 ? 14 : 15),
+                                   first_error + 32'(index == 10 ? 0 : 64), 0, 3, BURST_INCR));
+      else
+        env.send(0, env.make_burst(0, 4'(index % 8), fillers + 32'(64 * (index / 8) +
+                                   8 * (index % 8)), 0, 3, BURST_INCR));
+    end
 
-    // Three streams ready in one line before its fill
-    env.ace.own_delay[line_of(line)] = 60;
-    rack_cycles.delete();
-    last_own_beat = -1;
-    watching = 1;
-    for (int index = 0; index < 3; index++)
-      env.send(0, env.make_burst(0, 4'(8 + index), line + 32'(16 * index), 1, 3, BURST_INCR));
+    // Six streams in a new line take the last entries, two bursts wait
+    for (int index = 0; index < Targets; index++) begin
+      hb_tb_burst item = env.make_burst(0, 4'(8 + index), line + 32'(8 * index), 0, 3, BURST_INCR);
+      targets.push_back(item);
+      env.send(0, item);
+    end
+    env.send(0, env.make_burst(0, 4'h0, fillers + 32'h180, 3, 3, BURST_INCR));
+    env.send(0, env.make_burst(0, 4'h1, fillers + 32'h1C0, 3, 3, BURST_INCR));
+    wait_stop(0);
+    if (env.dev[0].awaiting.size() != 0)
+      monitor.note($sformatf("%0d accepted bursts still owed W beats at the stop",
+                             env.dev[0].awaiting.size()));
+    fill = own_request(line_of(line));
+    if (fill == null) begin
+      check_monitors($sformatf("round %0d", round));
+      tb_fail($sformatf("round %0d: no ownership request for the new line %08h", round, line));
+    end
+
+    // Port 1 is not held by port 0
+    port1_before = monitors[1].b_total;
+    for (int count = 0; count < 4; count++)
+      env.send(1, random_burst(1, 1, 8, 4'(env.rng.range(0, 7)), 0));
     waited = 0;
-    while (last_own_beat < 0) begin
-      env.cycles(1);
+    while (monitors[1].b_total < port1_before + 4) begin
+      @(posedge env.sys.clk);
       waited++;
-      if (waited > 2000) tb_fail("no ownership response for the line");
+      if (waited > 3000) begin
+        monitors[1].note("port 1 Bs held while port 0 keeps BREADY low");
+        break;
+      end
     end
     env.cycles(hold_cycles);
-    release_cycle = env.sys.cycle;
-    if (rack_cycles.size() != 0)
-      tb_fail($sformatf("RACK %0d cycles after the fill while its ready writes had no B credit",
-                        rack_cycles[0] - last_own_beat));
+
+    // Release the fill
+    fill.ready_cycle = env.sys.cycle + 1;
+    waited = 0;
+    while (fill.last_cycle == 0) begin
+      @(posedge env.sys.clk);
+      waited++;
+      if (waited > 500) tb_fail($sformatf("round %0d: fill of %08h not delivered", round, line));
+    end
+    last_beat = fill.last_cycle;
+    while (fill.rack_cycle == 0 && env.sys.cycle < last_beat + longint'(RackBound) + 200)
+      env.cycles(1);
+    if (fill.rack_cycle == 0) begin
+      monitor.note($sformatf("no RACK within %0d cycles of the last R beat with BREADY low",
+                             RackBound + 200));
+    end else begin
+      $display("round %0d: RACK %0d cycles after the last fill beat, %0d entries reserved", round,
+               fill.rack_cycle - last_beat, monitor.reserved());
+      if (fill.rack_cycle - last_beat > longint'(RackBound))
+        monitor.note($sformatf("RACK %0d cycles after the last R beat, bound %0d",
+                               fill.rack_cycle - last_beat, RackBound));
+
+      // A strict round has only its first write ready at the fill
+      check_visible(line, targets, strict ? 1 : Targets, "after RACK");
+      env.cycles(100);
+      check_visible(line, targets, Targets, "100 cycles after RACK");
+    end
+
     env.dev[0].b_ready_pct = 100;
     env.wait_responses();
-    env.cycles(8);
-    watching = 0;
-    if (rack_cycles.size() == 0) tb_fail("no RACK after BREADY rose");
-    if (rack_cycles[0] <= release_cycle) tb_fail("RACK before BREADY rose");
-    $display("round %0d: RACK %0d cycles after the last fill beat", round,
-             rack_cycles[0] - last_own_beat);
+    if (monitor.reserved() != 0)
+      monitor.note($sformatf("%0d entries still reserved after every B", monitor.reserved()));
+    env.expect_error(ERR_DECODE, 0, 4'hE, 1, first_error, 1);
     env.ace.own_delay.delete();
+    check_monitors($sformatf("round %0d", round));
   endtask
 
   virtual task body();
-    env.watchdog_limit = 100_000;
+    env.watchdog_limit = 200_000;
     env.setup(16);
-    fork
-      watch_ace();
-    join_none
-    for (int round = 0; round < 4; round++) one_round(round, 10 + 10 * round);
+    start_monitors();
+    for (int round = 0; round < 4; round++) one_round(round, 10 + 30 * round);
+
     for (int count = 0; count < 20; count++) begin
       env.dev[0].b_ready_pct = 30;
       env.send(0, random_burst(0, int'(env.rng.range(0, 3)), 8, 4'(env.rng.range(0, 7)), 0));
@@ -367,8 +591,7 @@ class hb_tb_b_queue_rack_hold_test extends hb_tb_test;
     env.wait_responses();
     env.dev[0].b_ready_pct = 100;
     env.drain_and_check();
-    env.apb.write_ok(REG_ERR_CLEAR, 32'h1);
-    env.apb.write_ok(REG_IRQ_STATUS, 32'hF);
+    check_monitors("random traffic");
     env.expect_no_error();
   endtask
 endclass
