@@ -429,7 +429,8 @@ class hb_tb_b_queue_rack_hold_test extends hb_tb_b_entry_test;
   endfunction
 
   // The first `settled` writes must be visible, the others may or may not
-  // have committed yet.
+  // have committed yet. A line the idle counter has already released is read
+  // from memory once its WriteBack has its B.
   task check_visible(bit [31:0] line, hb_tb_burst writes[$], int settled, string when);
     hb_tb_snoop snoop;
     bit [7:0] bytes[TB_LINE_BYTES];
@@ -444,15 +445,21 @@ class hb_tb_b_queue_rack_hold_test extends hb_tb_b_entry_test;
       waited++;
       if (waited > 500) tb_fail($sformatf("ReadOnce snoop %s not answered", when));
     end
-    if (!snoop.crresp[CR_DATA_TRANSFER]) begin
-      monitors[0].note($sformatf("ReadOnce snoop %s answered %05b without data", when,
-                                 snoop.crresp));
+    if (snoop.crresp[CR_DATA_TRANSFER]) begin
+      snoop.line_bytes(bytes);
+    end else if (snoop.ctx == SNOOP_OWNED) begin
+      monitors[0].note($sformatf("ReadOnce snoop %s found the line owned and clean (CRRESP %05b)",
+                                 when, snoop.crresp));
       return;
+    end else begin
+      while (env.ace.wb_aw_first.exists(line_of(line))) @(posedge env.sys.clk);
+      for (int offset = 0; offset < TB_LINE_BYTES; offset++)
+        bytes[offset] = env.ace.read_byte(line + 32'(offset));
     end
-    snoop.line_bytes(bytes);
 
+    // The line is fresh, so its old bytes are the initial memory contents
     for (int offset = 0; offset < TB_LINE_BYTES; offset++) begin
-      old_value[offset] = env.ace.read_byte(line + 32'(offset));
+      old_value[offset] = init_byte(line + 32'(offset));
       new_value[offset] = old_value[offset];
       optional[offset]  = 0;
     end
@@ -555,6 +562,16 @@ class hb_tb_b_queue_rack_hold_test extends hb_tb_b_entry_test;
     if (fill.rack_cycle == 0) begin
       monitor.note($sformatf("no RACK within %0d cycles of the last R beat with BREADY low",
                              RackBound + 200));
+
+      // Let the round finish, and still check the line once RACK has come
+      env.dev[0].b_ready_pct = 100;
+      waited = 0;
+      while (fill.rack_cycle == 0) begin
+        @(posedge env.sys.clk);
+        waited++;
+        if (waited > 5000) tb_fail($sformatf("round %0d: no RACK after BREADY rose", round));
+      end
+      check_visible(line, targets, Targets, "after BREADY rose");
     end else begin
       $display("round %0d: RACK %0d cycles after the last fill beat, %0d entries reserved", round,
                fill.rack_cycle - last_beat, monitor.reserved());
