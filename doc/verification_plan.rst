@@ -41,7 +41,9 @@ The top-level testbench (``dv/tb``, top ``tb_top``) contains:
 The scoreboards check:
 
 * every device response (BRESP, RRESP, data) against the model
-* per-ID B and R order on each port
+* per-ID R order and per-ID B order on each port. ``b_queue_rack_hold``
+  and ``b_queue_full`` also check that each port returns its Bs in AW
+  acceptance order, whatever their IDs
 * the order in which each stream's writes become visible to the CPU agents.
   Device data are tagged per write, so every value a CPU reads names its
   writer
@@ -98,10 +100,11 @@ checks it against a small model of that unit's rules.
 
 * ``dv/unit/tracker`` (``tb_tracker``) drives placements, device words,
   line status and errors, and checks retire order, poison spread, sticky
-  marks, B credit, RACK hold and, in every cycle, the non-coherent retire
-  signal ``trk_ing_nc_retire_s0``. The random stimulus makes each line
-  coherent or non-coherent for the whole run, as a line buffer line is one
-  or the other, and every directed piece is non-coherent.
+  marks, RACK hold, and the B entry index and error bit that every retire
+  reports to its port. No device input enters the retire condition. The
+  random stimulus makes each line coherent or non-coherent for the whole
+  run, as a line buffer line is one or the other, and every directed piece
+  is non-coherent.
 * ``dv/unit/line_buffer`` (``tb_line_buffer``) drives pieces, words, fills,
   retires and write responses, and checks placement and waits, the
   ownership request type, eviction reasons and the ACE requests.
@@ -134,8 +137,8 @@ Writes and errors
        bytes show the commit order
      - passes
    * - ``relaxed_stream``
-     - four IDs per port in relaxed windows, per-ID B order, free order
-       across IDs
+     - four IDs per port in relaxed windows. Commit order is free across
+       IDs, and every B is checked against the model in per-ID order
      - passes
    * - ``full_and_partial_lines``
      - lone full lines take MakeUnique, then whole, partial, narrow,
@@ -244,8 +247,12 @@ Reconfiguration
    * - ``apply_time``
      - reports ``apply time`` under full write traffic for strict to
        relaxed, a port disabled, coherent to non-coherent, and a 64-beat
-       burst accepted just before the apply. Fails above 256 cycles and
-       checks that the long burst was taken only when nothing was owed
+       coherent burst accepted just before the apply. Fails above 256
+       cycles, the long burst case included, and checks that the long burst
+       was taken only when nothing was owed. The long burst is held to a
+       tighter bound than the specification gives it, which adds one cycle
+       per beat beyond 16 (304 cycles here) and, for a non-coherent burst,
+       4 cycles per piece beyond three
      - passes
    * - ``port_unaffected``
      - an apply that affects port 0 only. Port 1 takes every AW it offers
@@ -682,19 +689,27 @@ Cover points and error log
        CPU and device bytes both survive
      - passes
    * - ``b_queue_rack_hold``
-     - port 0 holds BREADY low while 16 single-line bursts and 2 error
-       bursts complete, then three ready streams in a new line are filled.
-       No RACK while BREADY is low, RACK after it rises (27 to 49 cycles
-       after the fill in ``make coverage``)
-     - passes
+     - port 0 holds BREADY low while its bursts, two error bursts among
+       them, reserve every B entry. AW must stop with exactly ``BQ_DEPTH``
+       AWs unanswered and not before, and AWREADY stays low from then on.
+       The last six bursts write a new line whose fill is released after
+       the stop, relaxed heads in two rounds and a strict stream in two.
+       RACK follows the last fill beat within ``RACK_BOUND`` with BREADY
+       still low. A ReadOnce snoop right after the RACK finds the writes
+       that were ready at the fill, and one 100 cycles later finds all six.
+       Port 1 gets its Bs meanwhile, and the Bs of port 0 come in AW order
+       once BREADY rises
+     - fails on the 1.0 RTL
    * - ``b_queue_full``
-     - with BREADY low, three writes fill a port's B queue to three and a
-       fourth waits for room, with an error burst of the same or another ID
-       behind it. One BREADY cycle lets the tracker B and the error-burst B
-       enter in one cycle, so the queue holds 4. Six rounds alternating the
-       ports, then random traffic with error bursts and B backpressure. B
-       order per ID and the error log of each round
-     - passes
+     - with BREADY low, a port takes bursts until all ``BQ_DEPTH`` B
+       entries are reserved, an error burst among the last eight, and one
+       more burst waits at AW. AWREADY stays low while every entry is
+       reserved. One BREADY cycle gives exactly one B, and the waiting AW
+       is then taken within 16 cycles and before any further B. Six rounds
+       alternating the ports, then random traffic with error bursts and B
+       backpressure. Bs in AW order, each against the model, and the error
+       log of each round
+     - fails on the 1.0 RTL
    * - ``evict_no_free_line``
      - two-beat partial writes to 40 lines with ``LOW_WATER`` 6, then to 48
        new lines with a write of 0 to ``LOW_WATER`` (clamped to 1) and the
@@ -733,8 +748,8 @@ Tracker bench
      - checks
      - state
    * - ``random``
-     - random placements, words and line status, retire order and the
-       non-coherent retire signal against the model
+     - random placements, words and line status, retire order and the B
+       entry index and error bit of every retire against the model
      - passes
    * - ``random_errors``
      - the same with frequent line errors, poison spread
@@ -904,7 +919,8 @@ the last R beat of its ReadUnique or MakeUnique up to its RACK. A failure
 there is a testbench fault. The main unit invariants are:
 
 * ingress: owed beats and placed-ahead beats within their caps, held
-  outputs stable until taken, B credit and counts consistent
+  outputs stable until taken, at most ``BQ_DEPTH`` B entries reserved,
+  and the live piece counts of the entries consistent
 * tracker: no dependency cycle, a retire only with an empty row and
   complete data, a poisoned entry never commits, the spans retired by the
   two ports in one cycle disjoint, allocation only of free entries
@@ -945,8 +961,8 @@ point with no hit unless the point is listed as a known issue.
 * a whole-line stream head issuing MakeUnique, and one falling back to
   ReadUnique for a missing strobe
 * RACK held for 1 cycle and for more than 4 cycles
-* owed-beat cap, placed-ahead cap and non-coherent piece limit reached, W
-  buffer full, B queue full
+* owed-beat cap, placed-ahead cap and non-coherent admission limit
+  reached, W buffer full, every B entry of a port reserved
 * both ports retiring in one cycle
 * merge into a requesting, an owned and a lost line
 * a port waiting on overlapping uncommitted bytes while the other port
@@ -987,12 +1003,14 @@ The points below need directed stimulus at the top level.
      - snoop on a closing line whose WriteBack waits for ``LIMITS.WRITE``
    * - ``g_rack[*].rack_hold_long_c``
      - ``b_queue_rack_hold``
-     - RACK held while the ready writes wait for B credit. Verilator counts
-       the ``[* 5]`` repetition form of this point
+     - six writes of port 0 ready in one line when its fill arrives, so RACK
+       is held while they commit one per cycle. BREADY is low and every B
+       entry of the port is reserved. Verilator counts the ``[* 5]``
+       repetition form of this point
    * - ``g_port[*].bq_full_c``
      - ``b_queue_full``
-     - a single BREADY cycle while a tracker B and an error-burst B wait for
-       the last two entries
+     - ``BQ_DEPTH`` bursts accepted and unanswered with BREADY low, on each
+       port in turn
    * - ``evict_alloc_c``
      - none
      - a held coherent line closed because a non-coherent piece of its

@@ -524,9 +524,6 @@ class hb_tb_b_queue_rack_hold_test extends hb_tb_b_entry_test;
     env.send(0, env.make_burst(0, 4'h0, fillers + 32'h180, 3, 3, BURST_INCR));
     env.send(0, env.make_burst(0, 4'h1, fillers + 32'h1C0, 3, 3, BURST_INCR));
     wait_stop(0);
-    if (env.dev[0].awaiting.size() != 0)
-      monitor.note($sformatf("%0d accepted bursts still owed W beats at the stop",
-                             env.dev[0].awaiting.size()));
     fill = own_request(line_of(line));
     if (fill == null) begin
       check_monitors($sformatf("round %0d", round));
@@ -547,6 +544,9 @@ class hb_tb_b_queue_rack_hold_test extends hb_tb_b_entry_test;
       end
     end
     env.cycles(hold_cycles);
+    if (env.dev[0].awaiting.size() != 0)
+      monitor.note($sformatf("%0d accepted bursts still owed W beats before the fill",
+                             env.dev[0].awaiting.size()));
 
     // Release the fill
     fill.ready_cycle = env.sys.cycle + 1;
