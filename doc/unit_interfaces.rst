@@ -168,14 +168,8 @@ and any other entry its ID. ``trk_reg_drop_sticky_q[p]`` is high while any mark 
 the port is set. Every later piece of a marked stream is poisoned at
 placement until ``reg_trk_drop_clear_q[p]`` pulses, and a strict piece placed
 while any ID of the port is marked is poisoned too. A mark set in the cycle
-of the clear pulse stays.
-
-Pieces of a port are placed in burst order, so at most one burst per port
-has some of its pieces placed and others not yet. A later piece of that
-burst, when it is non-coherent, ignores the marks as long as no piece of
-the burst took poison from its row or at placement. The marks then come
-from a failed sibling or from a younger stream, and neither orders the
-piece. It is still dropped when its row holds a poisoned entry.
+of the clear pulse stays. A piece of a failed non-coherent burst that is
+placed after the mark is dropped by it like any later piece of the stream.
 
 Line buffer to ACE engine
 -------------------------

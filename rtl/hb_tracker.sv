@@ -84,8 +84,6 @@ module hb_tracker
   trk_vec_t                                    alloc_related_s0;
   trk_vec_t                                    alloc_row_s0;
   logic                                        alloc_sticky_hit_s0;
-  logic                                        alloc_open_s0;
-  logic                                        alloc_exempt_s0;
   logic                                        alloc_poison_s0;
   trk_entry_t                                  alloc_entry_s0;
 
@@ -104,14 +102,6 @@ module hb_tracker
   logic       [NUM_PORTS-1:0][AXI_NUM_IDS-1:0] id_sticky_set_s0;
   logic       [NUM_PORTS-1:0]                  drop_sticky_d;
   logic                                        sticky_en_s0;
-
-  // BURST BEING PLACED
-  logic       [NUM_PORTS-1:0]                  open_valid_q;
-  logic       [NUM_PORTS-1:0][   BQ_IDX_W-1:0] open_bq_q;
-  logic       [NUM_PORTS-1:0]                  open_clean_q;
-  logic       [NUM_PORTS-1:0]                  open_clean_d;
-  logic       [NUM_PORTS-1:0]                  open_dep_poison_s0;
-  logic       [NUM_PORTS-1:0]                  open_en_s0;
 
   // FREE ENTRY AND ERROR EVENT
   trk_vec_t                                    live_next_s0;
@@ -218,18 +208,9 @@ module hb_tracker
   assign alloc_row_s0 = alloc_related_s0 & ~retire_onehot_s0;
   assign alloc_onehot_s0 = lb_trk_alloc_valid_s0 ? (trk_vec_t'(1) << lb_trk_alloc_s0.trk) : '0;
 
-  // A later piece of a non-coherent burst skips the stream mark while nothing ordered ahead
-  // of its burst was dropped, since a mark set by a failed sibling must not drop it.
-  assign alloc_open_s0 = open_valid_q[lb_trk_alloc_s0.port]
-                       & (open_bq_q[lb_trk_alloc_s0.port] == lb_trk_alloc_s0.piece.bq);
-  assign alloc_exempt_s0 = ~lb_trk_alloc_s0.piece.coherent & alloc_open_s0
-                         & open_clean_q[lb_trk_alloc_s0.port];
-
-  assign alloc_sticky_hit_s0 = ~alloc_exempt_s0
-                             & (port_sticky_q[lb_trk_alloc_s0.port]
-                                | id_sticky_q[lb_trk_alloc_s0.port][lb_trk_alloc_s0.piece.id]
-                                | (lb_trk_alloc_s0.piece.strict
-                                   & |id_sticky_q[lb_trk_alloc_s0.port]));
+  assign alloc_sticky_hit_s0 = port_sticky_q[lb_trk_alloc_s0.port]
+                             | id_sticky_q[lb_trk_alloc_s0.port][lb_trk_alloc_s0.piece.id]
+                             | (lb_trk_alloc_s0.piece.strict & |id_sticky_q[lb_trk_alloc_s0.port]);
 
   // Poisoned entries that retire in this cycle still count, since the new row loses them.
   assign alloc_poison_s0 = alloc_sticky_hit_s0
@@ -320,45 +301,6 @@ module hb_tracker
     end else begin
       for (int unsigned i = 0; i < NUM_TRK; i++) begin
         if (dep_en_s0[i]) dep_q[i] <= dep_d[i];
-      end
-    end
-  end
-
-  // BURST BEING PLACED
-  // Pieces of a port are placed in burst order, so one burst per port is open between its
-  // first and last piece. It stays clean while no piece of it took poison from its row.
-  always_comb begin
-    open_dep_poison_s0 = '0;
-    for (int unsigned i = 0; i < NUM_TRK; i++) begin
-      if (live_s0[i] && (entry_q[i].bq == open_bq_q[entry_q[i].port])
-          && |(dep_q[i] & poisoned_s0)) begin
-        open_dep_poison_s0[entry_q[i].port] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      open_en_s0[p] = lb_trk_alloc_valid_s0 && (lb_trk_alloc_s0.port == PORT_IDX_W'(p));
-      if (open_en_s0[p] && !alloc_open_s0) open_clean_d[p] = !alloc_poison_s0;
-      else
-        open_clean_d[p] = open_clean_q[p] && !open_dep_poison_s0[p]
-                          && !(open_en_s0[p] && alloc_poison_s0);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_valid_q <= '0;
-      open_bq_q    <= '0;
-      open_clean_q <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        if (open_en_s0[p]) begin
-          open_valid_q[p] <= !lb_trk_alloc_s0.piece.last;
-          open_bq_q[p]    <= lb_trk_alloc_s0.piece.bq;
-        end
-        if (open_en_s0[p] || open_dep_poison_s0[p]) open_clean_q[p] <= open_clean_d[p];
       end
     end
   end

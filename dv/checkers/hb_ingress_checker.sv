@@ -27,7 +27,9 @@ module hb_ingress_checker
     input logic          rdp_ing_req_ready_s0,
     input logic          ing_reg_port_idle_s0,
     input logic          trk_ing_retire_valid_s0,
-    input piece_retire_t trk_ing_retire_s0,
+    // verilator lint_off UNUSEDSIGNAL
+    input piece_retire_t trk_ing_retire_s0,        // entry index only
+    // verilator lint_on UNUSEDSIGNAL
 
     // INTERNAL STATE
     input logic signed [   OWED_CNT_W-1:0] owed_q,
