@@ -9,7 +9,6 @@ module hb_lb_snoop_formal
     input piece_t     [  NUM_PORTS-1:0] ing_lb_piece_q,
     input logic       [  NUM_PORTS-1:0] ing_lb_word_valid_q,
     input dev_word_t  [  NUM_PORTS-1:0] ing_lb_word_q,
-    input logic       [  NUM_PORTS-1:0] ing_trk_b_credit_q,
     input logic       [  NUM_PORTS-1:0] reg_trk_drop_clear_q,
     input logic                         ace_lb_own_ready_s0,
     input logic                         ace_lb_wr_ready_s0,
@@ -78,9 +77,8 @@ module hb_lb_snoop_formal
   logic [NUM_PORTS-1:0] trk_lb_retire_valid_s0;
   retire_t [NUM_PORTS-1:0] trk_lb_retire_s0;
   logic [NUM_LINES-1:0] trk_lb_retire_lines_s0;
-  logic [NUM_PORTS-1:0] trk_ing_b_valid_s0;
-  bresp_t [NUM_PORTS-1:0] trk_ing_b_s0;
-  logic [NUM_PORTS-1:0] trk_ing_nc_retire_s0;
+  logic [NUM_PORTS-1:0] trk_ing_retire_valid_s0;
+  piece_retire_t [NUM_PORTS-1:0] trk_ing_retire_s0;
   logic [NUM_LINES-1:0] trk_lb_line_head_s0;
   logic [NUM_LINES-1:0] trk_lb_line_ready_s0;
   logic [NUM_LINES-1:0] trk_lb_line_data_done_s0;
@@ -237,10 +235,8 @@ module hb_lb_snoop_formal
       .trk_lb_retire_valid_s0  (trk_lb_retire_valid_s0),
       .trk_lb_retire_s0        (trk_lb_retire_s0),
       .trk_lb_retire_lines_s0  (trk_lb_retire_lines_s0),
-      .trk_ing_b_valid_s0      (trk_ing_b_valid_s0),
-      .trk_ing_b_s0            (trk_ing_b_s0),
-      .trk_ing_nc_retire_s0    (trk_ing_nc_retire_s0),
-      .ing_trk_b_credit_q      (ing_trk_b_credit_q),
+      .trk_ing_retire_valid_s0 (trk_ing_retire_valid_s0),
+      .trk_ing_retire_s0       (trk_ing_retire_s0),
       .trk_lb_line_head_s0     (trk_lb_line_head_s0),
       .trk_lb_line_ready_s0    (trk_lb_line_ready_s0),
       .trk_lb_line_data_done_s0(trk_lb_line_data_done_s0),
