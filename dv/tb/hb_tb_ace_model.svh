@@ -31,6 +31,9 @@ class hb_tb_ace_txn;
   hb_tb_rlast_fault_e    rlast_fault;
   longint                last_cycle;
   longint                rack_cycle;
+  longint                aw_first;  // first cycle of AWVALID
+  longint                aw_cycle;
+  hb_tb_piece            piece;  // device piece of a WriteNoSnoop
 
   function bit is_read();
     return op == ACE_READ_UNIQUE || op == ACE_MAKE_UNIQUE || op == ACE_READ_ONCE ||
@@ -118,6 +121,7 @@ class hb_tb_ace_model;
   virtual hb_tb_sys_if sys;
   hb_tb_rng rng;
   hb_tb_ref_model model;
+  hb_tb_scoreboard sb;
 
   // KNOBS
   int unsigned own_latency;
@@ -161,10 +165,25 @@ class hb_tb_ace_model;
   bit [5:0] rlast_fault_ids[$];
   bit cr_hold;  // CRREADY held low while set
   bit cd_hold;  // CDREADY held low while set
+  int unsigned wns_errors[bit [25:0]];  // next WriteNoSnoops of a line answered SLVERR
+
+  // WRITENOSNOOP B IN REVERSE
+  // WriteNoSnoop Bs are held until enough have gathered, or none has joined
+  // for a while, and the group is then answered youngest first.
+  bit wns_b_reverse;
+  int unsigned wns_hold_count;
+  int unsigned wns_hold_limit;
+  hb_tb_ace_txn wns_held[$];
+  hb_tb_ace_txn wns_release[$];
+  longint wns_last_join;
+  longint wns_groups_reversed;  // groups of two or more answered youngest first
 
   // MEMORY AND DIRECTORY
   bit [7:0] mem[bit [31:0]];
   hb_tb_owner_e owner[bit [25:0]];
+  longint hold_start[bit [25:0]][$];  // bridge ownership, from grant to release
+  longint hold_end[bit [25:0]][$];
+  longint aw_valid_since;
 
   // IN FLIGHT
   hb_tb_ace_txn reads[$];
@@ -261,6 +280,9 @@ class hb_tb_ace_model;
     not_held_snoop_pct = 30;
     snoop_enable = 1;
     aw_wait_limit = 2000;
+    wns_hold_count = 2;
+    wns_hold_limit = 300;
+    aw_valid_since = -1;
   endfunction
 
   // MEMORY ACCESS
@@ -282,6 +304,32 @@ class hb_tb_ace_model;
 
   function void inject_error(bit [31:0] addr);
     err_lines[line_of(addr)] = 1;
+  endfunction
+
+  function void inject_wns_error(bit [31:0] addr, int unsigned count = 1);
+    wns_errors[line_of(addr)] = count;
+  endfunction
+
+  // OWNERSHIP HISTORY
+  function void grant(bit [25:0] line);
+    owner[line] = OWNER_BRIDGE;
+    hold_start[line].push_back(sys.cycle);
+    hold_end[line].push_back(-1);
+  endfunction
+
+  function void release_line(bit [25:0] line);
+    owner[line] = OWNER_MEMORY;
+    if (hold_end.exists(line) && hold_end[line].size() != 0 && hold_end[line][$] < 0)
+      hold_end[line][hold_end[line].size()-1] = sys.cycle;
+  endfunction
+
+  function bit held_between(bit [25:0] line, longint from, longint to);
+    if (!hold_start.exists(line)) return 0;
+    foreach (hold_start[line][index]) begin
+      if (hold_start[line][index] <= to && (hold_end[line][index] < 0 || hold_end[line][index] >= from))
+        return 1;
+    end
+    return 0;
   endfunction
 
   function void inject_beat_error(bit [31:0] addr, int beat, bit [1:0] resp);
@@ -314,6 +362,11 @@ class hb_tb_ace_model;
     stray_r_active = 0;
     stray_b_active = 0;
     owner.delete();
+    hold_start.delete();
+    hold_end.delete();
+    aw_valid_since = -1;
+    wns_held.delete();
+    wns_release.delete();
     rlast_count = 0;
     rack_count = 0;
     b_count = 0;
@@ -450,6 +503,9 @@ class hb_tb_ace_model;
     txn.size = vif.awsize;
     txn.burst = vif.awburst;
     txn.line = line_of(vif.awaddr);
+    txn.aw_cycle = sys.cycle;
+    txn.aw_first = (aw_valid_since >= 0) ? aw_valid_since : sys.cycle;
+    aw_valid_since = -1;
     domain = vif.awdomain;
     if (vif.awbar != 0) error("barrier transaction issued");
     if (txn.id[ACE_CLASS_BIT]) error($sformatf("write with class 1 ID: %s", txn.describe()));
@@ -460,7 +516,7 @@ class hb_tb_ace_model;
         if (domain == 2'b11) error("WriteBack with system domain");
         if (!owner.exists(txn.line) || owner[txn.line] != OWNER_BRIDGE)
           error($sformatf("WriteBack of a line not held Unique: %s", txn.describe()));
-        owner[txn.line] = OWNER_MEMORY;
+        release_line(txn.line);
         write_backs[txn.line]++;
         write_back_total++;
       end
@@ -471,7 +527,7 @@ class hb_tb_ace_model;
           error($sformatf("Evict with AWDOMAIN %02b", domain));
         if (!owner.exists(txn.line) || owner[txn.line] != OWNER_BRIDGE)
           error($sformatf("Evict of a line not held: %s", txn.describe()));
-        owner[txn.line] = OWNER_MEMORY;
+        release_line(txn.line);
         evict_total++;
       end
       AWSNOOP_WRITE_NO_SNOOP: begin
@@ -491,6 +547,14 @@ class hb_tb_ace_model;
         write_back_errors[txn.line] != 0) begin
       txn.err = 1;
       write_back_errors[txn.line]--;
+    end
+    if (txn.op == ACE_WRITE_NO_SNOOP && wns_errors.exists(txn.line) && wns_errors[txn.line] != 0) begin
+      txn.err = 1;
+      wns_errors[txn.line]--;
+    end
+    if (txn.op == ACE_WRITE_NO_SNOOP && wns_b_reverse) begin
+      wns_held.push_back(txn);
+      wns_last_join = sys.cycle;
     end
     if (txn.op == ACE_EVICT && evict_errors.exists(txn.line) && evict_errors[txn.line] != 0) begin
       txn.err = 1;
@@ -527,6 +591,7 @@ class hb_tb_ace_model;
       end
     end
     if (txn.op == ACE_WRITE_BACK) keep_write_back_data(txn);
+    if (txn.op == ACE_WRITE_NO_SNOOP && sb != null) sb.wns_data(txn);
     txn.data_done   = 1;
     txn.ready_cycle = sys.cycle + longint'(write_latency);
   endfunction
@@ -669,9 +734,9 @@ class hb_tb_ace_model;
           end
         end
         if (txn.op == ACE_READ_UNIQUE || txn.op == ACE_MAKE_UNIQUE) begin
-          if (txn.err) model.line_error(txn.line, 1);
+          if (txn.err) model.line_error(txn.line, 1, sys.cycle);
           else begin
-            owner[txn.line] = OWNER_BRIDGE;
+            grant(txn.line);
             trace_line(txn.line, $sformatf("%s granted", txn.op.name()));
             grant_cycle[txn.line] = sys.cycle;
             grant_dirty[txn.line] = txn.pass_dirty;
@@ -694,7 +759,9 @@ class hb_tb_ace_model;
           break;
         end
       end
-      if (txn.op == ACE_WRITE_NO_SNOOP && txn.err) model.line_error(txn.line, 0);
+      if (txn.op == ACE_WRITE_NO_SNOOP && sb != null) sb.wns_b(txn, sys.cycle);
+      else if (txn.op == ACE_WRITE_NO_SNOOP && txn.err) model.line_error(txn.line, 0, sys.cycle);
+      if (wns_release.size() != 0 && wns_release[$] == txn) void'(wns_release.pop_back());
       if (txn.op == ACE_WRITE_BACK || txn.op == ACE_EVICT) begin
         wb_b_cycle[txn.line] = sys.cycle;
         trace_line(txn.line, $sformatf("%s B", txn.op.name()));
@@ -703,6 +770,7 @@ class hb_tb_ace_model;
     end
 
     check_aw_wait();
+    if (vif.awvalid === 1'b1 && aw_valid_since < 0) aw_valid_since = sys.cycle;
     if (vif.arvalid && vif.arready) accept_ar();
     if (vif.awvalid && vif.awready) accept_aw();
     if (vif.wvalid && vif.wready) begin
@@ -753,11 +821,32 @@ class hb_tb_ace_model;
       if (txn.ready_cycle > sys.cycle) continue;
       if (for_read && txn.beats_sent >= txn.beats_total) continue;
       if (!for_read && !txn.data_done) continue;
+      if (!for_read && b_held(txn)) continue;
       if (blocked(txn)) continue;
       eligible.push_back(txn);
     end
     if (eligible.size() == 0) return null;
     return eligible[rng.range(0, eligible.size()-1)];
+  endfunction
+
+  function bit b_held(hb_tb_ace_txn txn);
+    foreach (wns_held[index]) if (wns_held[index] == txn) return 1;
+    foreach (wns_release[index])
+    if (wns_release[index] == txn && index != wns_release.size() - 1) return 1;
+    return 0;
+  endfunction
+
+  // A group is released once all its data are in
+  function void release_wns();
+    bit ready = 1;
+    if (wns_release.size() != 0 || wns_held.size() == 0) return;
+    if (wns_held.size() < wns_hold_count && sys.cycle - wns_last_join < longint'(wns_hold_limit))
+      return;
+    foreach (wns_held[index]) if (!wns_held[index].data_done) ready = 0;
+    if (!ready) return;
+    if (wns_held.size() > 1) wns_groups_reversed++;
+    wns_release = wns_held;
+    wns_held.delete();
   endfunction
 
   // AW HELD FOR ITS W BEATS
@@ -826,6 +915,7 @@ class hb_tb_ace_model;
     end
 
     if (b_current == null && !stray_b_active && stray_b_class.size() != 0) drive_stray_b();
+    release_wns();
     if (b_current == null && !stray_b_active) b_current = pick(writes, 0);
     vif.bvalid = b_current != null || stray_b_active;
     if (b_current != null) begin
@@ -1112,7 +1202,7 @@ class hb_tb_ace_model;
         if (snoop.aw_later && snoop.snoop != ACSNOOP_READ_ONCE)
           error({what, ": WriteBack raised for a line the snoop took"});
         if (snoop.snoop != ACSNOOP_READ_ONCE) begin
-          owner[snoop.line] = OWNER_MEMORY;
+          release_line(snoop.line);
           grant_cycle.delete(snoop.line);
           grant_dirty.delete(snoop.line);
           snoops_invalidated++;

@@ -28,6 +28,63 @@ class hb_tb_err_record;
   endfunction
 endclass
 
+typedef class hb_tb_ace_txn;
+
+// ONE LINE PIECE OF A DEVICE WRITE
+// A run of consecutive beats of one burst in one line. The WriteNoSnoop
+// fields are filled in for non-coherent pieces as the interconnect sees them.
+class hb_tb_piece;
+  hb_tb_write          write;
+  int                  index;
+  int                  first_beat;
+  int                  beats;
+  bit           [25:0] line;
+  hb_tb_ace_txn        txn;
+  bit                  issued;
+  bit                  errored;
+  longint              aw_first;  // first cycle of its AWVALID
+  longint              aw_cycle;  // AW handshake
+  longint              b_cycle;
+
+  function new(hb_tb_write write, int index, int first_beat, bit [25:0] line);
+    this.write = write;
+    this.index = index;
+    this.first_beat = first_beat;
+    this.line = line;
+    aw_first = -1;
+    aw_cycle = -1;
+    b_cycle = -1;
+  endfunction
+
+  // Bytes of the line the device strobed, from the beats received so far
+  function bit [63:0] written(ref bit [7:0] value[64]);
+    bit [63:0] mask = 0;
+    for (int beat = first_beat; beat < first_beat + beats && beat < write.data.size(); beat++) begin
+      bit [31:0] aligned;
+      bit [ 7:0] lanes;
+      aligned = beat_address(write.addr, write.len, write.size, write.burst, beat) & ~32'h7;
+      lanes   = beat_lanes(write.addr, write.len, write.size, write.burst, beat) & write.strb[beat];
+      for (int lane = 0; lane < 8; lane++) begin
+        int offset = int'(aligned[5:0]) + lane;
+        if (!lanes[lane]) continue;
+        mask[offset]  = 1'b1;
+        value[offset] = write.data[beat][8*lane+:8];
+      end
+    end
+    return mask;
+  endfunction
+
+  // A piece with no strobe writes nothing, so whether it goes out is not seen
+  function bit empty();
+    bit [7:0] value[64];
+    return write.complete() && written(value) == 0;
+  endfunction
+
+  function string describe();
+    return $sformatf("piece %0d (line %08h) of %s", index, {line, 6'b0}, write.describe());
+  endfunction
+endclass
+
 // Transaction-level reference model: expected B response of every accepted
 // burst and the final memory image.
 class hb_tb_ref_model;
@@ -54,6 +111,11 @@ class hb_tb_ref_model;
   hb_tb_write           id_markers   [TB_PORTS][TB_AXI_IDS][$];
   hb_tb_write           sticky_causes[int unsigned][$];
   bit                   line_victim  [int unsigned];
+
+  // PIECES
+  hb_tb_piece           pieces       [int unsigned][$];
+  hb_tb_piece           nc_waiting   [bit [25:0]][$];  // non-coherent pieces not yet matched
+  longint               dropped_at   [int unsigned];
 
   function void set_config(hb_tb_window_t new_windows[TB_WINDOWS], bit [1:0] new_enable);
     windows = new_windows;
@@ -108,11 +170,58 @@ class hb_tb_ref_model;
     end
 
     if (write.kind == WR_DECODE_ERR) void'(write_error(ERR_DECODE, write));
+    if (write.kind == WR_NORMAL) split(write);
     if (write.kind == WR_NORMAL && stream_sticky(write)) begin
       note_sticky_causes(write);
-      write.dropped = 1;
+      drop(write, write.aw_cycle);
       mark_stream(write);
     end
+  endfunction
+
+  // PIECES OF A BURST
+  function void split(hb_tb_write write);
+    hb_tb_piece piece = null;
+    for (int beat = 0; beat <= int'(write.len); beat++) begin
+      bit [25:0] line;
+      line = line_of(beat_address(write.addr, write.len, write.size, write.burst, beat));
+      if (piece == null || line != piece.line) begin
+        piece = new(write, pieces[write.seq].size(), beat, line);
+        pieces[write.seq].push_back(piece);
+        if (!write.coherent) nc_waiting[line].push_back(piece);
+      end
+      piece.beats++;
+    end
+  endfunction
+
+  // The oldest unmatched non-coherent piece whose strobed bytes and data are
+  // exactly those of a WriteNoSnoop. Pieces that may still go out are tried
+  // first, as a piece without strobes matches any other such piece.
+  function hb_tb_piece match_write_no_snoop(bit [25:0] line, bit [63:0] mask, bit [7:0] value[64]);
+    hb_tb_piece piece;
+    piece = match_piece(line, mask, value, 1);
+    if (piece == null) piece = match_piece(line, mask, value, 0);
+    return piece;
+  endfunction
+
+  function hb_tb_piece match_piece(bit [25:0] line, bit [63:0] mask, bit [7:0] value[64],
+                                   bit live_only);
+    if (!nc_waiting.exists(line)) return null;
+    foreach (nc_waiting[line][index]) begin
+      hb_tb_piece piece = nc_waiting[line][index];
+      bit [7:0] piece_value[64];
+      bit same;
+      if (live_only && (piece.write.responded ||
+                        (piece.write.dropped && !line_victim.exists(piece.write.seq))))
+        continue;
+      if (piece.written(piece_value) != mask) continue;
+      same = 1;
+      for (int offset = 0; offset < 64; offset++)
+      if (mask[offset] && piece_value[offset] != value[offset]) same = 0;
+      if (!same) continue;
+      nc_waiting[line].delete(index);
+      return piece;
+    end
+    return null;
   endfunction
 
   // The writes whose drops set the marks that drop this one
@@ -316,7 +425,18 @@ class hb_tb_ref_model;
 
   // An ownership or WriteNoSnoop error on a line drops every unanswered write
   // of that kind in the line, and everything ordered behind those.
-  function void line_error(bit [25:0] line, bit coherent);
+  function void drop(hb_tb_write write, longint cycle);
+    write.dropped = 1;
+    dropped_at[write.seq] = cycle;
+  endfunction
+
+  // Cycle from which a write counts as dropped, or -1
+  function longint drop_cycle(hb_tb_write write);
+    if (!write.dropped || !dropped_at.exists(write.seq)) return -1;
+    return dropped_at[write.seq];
+  endfunction
+
+  function void line_error(bit [25:0] line, bit coherent, longint cycle = -1);
     hb_tb_write dropped_now[$];
     foreach (writes[index]) begin
       hb_tb_write write = writes[index];
@@ -324,7 +444,7 @@ class hb_tb_ref_model;
       if (!write.touches_line(line)) continue;
       write.err_lines.push_back(line);
       if (!write.dropped) begin
-        write.dropped = 1;
+        drop(write, cycle);
         line_victim[write.seq] = 1;
         dropped_now.push_back(write);
       end
@@ -336,13 +456,58 @@ class hb_tb_ref_model;
       if (write.responded || !write.has_effect() || write.dropped) continue;
       foreach (dropped_now[other]) begin
         if (dropped_now[other].seq < write.seq && same_stream(dropped_now[other], write)) begin
-          write.dropped = 1;
+          drop(write, cycle);
           mark_stream(write);
           dropped_now.push_back(write);
           break;
         end
       end
     end
+  endfunction
+
+  // A WriteNoSnoop error drops its own piece and every write ordered behind
+  // its burst. The other pieces of that burst are not ordered behind it, so
+  // they may still commit.
+  function void piece_error(hb_tb_piece piece, longint cycle);
+    hb_tb_write write = piece.write;
+    piece.errored = 1;
+    if (!write.dropped) begin
+      drop(write, cycle);
+      line_victim[write.seq] = 1;
+    end
+    mark_stream(write);
+    drop_events++;
+    drop_behind(write, cycle);
+  endfunction
+
+  function void drop_behind(hb_tb_write first, longint cycle);
+    hb_tb_write dropped_now[$];
+    dropped_now.push_back(first);
+    foreach (writes[index]) begin
+      hb_tb_write write = writes[index];
+      if (write.responded || !write.has_effect() || write.dropped) continue;
+      foreach (dropped_now[other]) begin
+        if (dropped_now[other].seq < write.seq && same_stream(dropped_now[other], write)) begin
+          drop(write, cycle);
+          mark_stream(write);
+          dropped_now.push_back(write);
+          break;
+        end
+      end
+    end
+  endfunction
+
+  function bit piece_errored(hb_tb_write write, bit [31:0] byte_addr);
+    if (!pieces.exists(write.seq)) return 0;
+    foreach (pieces[write.seq][index]) begin
+      hb_tb_piece piece = pieces[write.seq][index];
+      bit [7:0] value[64];
+      bit [63:0] mask;
+      if (!piece.errored || piece.line != line_of(byte_addr)) continue;
+      mask = piece.written(value);
+      if (mask[byte_addr[5:0]]) return 1;
+    end
+    return 0;
   endfunction
 
   function void clear_sticky(int port);
@@ -380,12 +545,14 @@ class hb_tb_ref_model;
     for (int port = 0; port < TB_PORTS; port++) clear_sticky(port);
     sticky_causes.delete();
     line_victim.delete();
+    pieces.delete();
+    nc_waiting.delete();
+    dropped_at.delete();
     b_sent.delete();
     error_clear();
   endfunction
 
-  // A dropped single-line write never becomes visible. Pieces of a longer
-  // burst outside the failing line may have committed before the drop.
+  // A dropped single-line write never becomes visible.
   function bit single_line(hb_tb_write write);
     bit [31:0] first;
     first = beat_address(write.addr, write.len, write.size, write.burst, 0);
@@ -420,10 +587,13 @@ class hb_tb_ref_model;
           if (!write.strb[beat][lane]) continue;
           byte_addr = aligned + lane;
           value = write.data[beat][8*lane+:8];
-          in_err_line = 0;
+          in_err_line = piece_errored(write, byte_addr);
           foreach (write.err_lines[k])
           if (write.err_lines[k] == line_of(byte_addr)) in_err_line = 1;
-          if (write.dropped && (in_err_line || single_line(write))) continue;
+          // A write dropped behind another never becomes visible. Of the
+          // write that met the error, only the failed pieces are certain to
+          // be absent, as its other pieces may have committed.
+          if (write.dropped && (!line_victim.exists(write.seq) || in_err_line)) continue;
           if (!allowed.exists(byte_addr)) begin
             if (dont_care.exists(byte_addr) && write.dropped) continue;
             allowed[byte_addr].push_back(init_byte(byte_addr));

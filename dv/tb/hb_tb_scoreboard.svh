@@ -1,19 +1,40 @@
-// Checks every device B against the reference model and, at the end of a
-// test, the interconnect memory against the expected image.
+// Checks every device B against the reference model, the visibility order
+// of each stream at the ACE port and, at the end of a test, the
+// interconnect memory against the expected image.
 class hb_tb_scoreboard;
   hb_tb_ref_model model;
   hb_tb_ace_model ace;
   hb_tb_write     outstanding[TB_PORTS][TB_AXI_IDS] [$];
+  hb_tb_write     port_order [TB_PORTS][$];  // unanswered bursts in AW order
   int unsigned    resp_count [TB_PORTS][         4];
+
+  // B ENTRIES
+  // An AW taken in the cycle of a B handshake may use the entry that B
+  // frees, so an excess is judged once the cycle is over.
+  hb_tb_write     entry_excess[TB_PORTS];
+
+  // WRITENOSNOOP STATISTICS
+  longint         wns_matched;
+  int             burst_overlap_max;
 
   function new(hb_tb_ref_model model, hb_tb_ace_model ace);
     this.model = model;
     this.ace   = ace;
+    ace.sb     = this;
+  endfunction
+
+  function void settle_entries(int port, longint cycle);
+    if (entry_excess[port] == null || entry_excess[port].aw_cycle >= cycle) return;
+    tb_fail($sformatf("port %0d accepted an AW with all %0d B entries reserved: %s", port,
+                      hb_pkg::BQ_DEPTH, entry_excess[port].describe()));
   endfunction
 
   function void aw_seen(hb_tb_write write);
+    settle_entries(write.port, write.aw_cycle);
     model.accept(write);
     outstanding[write.port][write.id].push_back(write);
+    port_order[write.port].push_back(write);
+    if (port_order[write.port].size() > int'(hb_pkg::BQ_DEPTH)) entry_excess[write.port] = write;
   endfunction
 
   function void w_done(hb_tb_write write);
@@ -26,6 +47,16 @@ class hb_tb_scoreboard;
     if (outstanding[port][id].size() == 0)
       tb_fail($sformatf("B on port %0d for ID %0h with no burst outstanding", port, id));
     write = outstanding[port][id].pop_front();
+
+    // Bs leave each port in AW acceptance order, whatever the ID
+    if (port_order[port][0] != write)
+      tb_fail($sformatf("B for %s ahead of the older %s", write.describe(),
+                        port_order[port][0].describe()));
+    void'(port_order[port].pop_front());
+    if (entry_excess[port] != null && entry_excess[port].aw_cycle == cycle)
+      entry_excess[port] = null;
+    settle_entries(port, cycle);
+
     if (!write.complete()) tb_fail($sformatf("B before the last W beat: %s", write.describe()));
     expected = model.expected_resp(write);
     if (resp != expected)
@@ -38,10 +69,119 @@ class hb_tb_scoreboard;
               write.dropped,
               write.wlast_err
               ));
+    if (write.has_effect()) check_pieces_done(write, cycle);
     write.responded = 1;
     write.resp      = resp;
     write.b_cycle   = cycle;
     resp_count[port][resp]++;
+  endfunction
+
+  // Every piece of a burst has committed or been dropped before its B. A
+  // non-coherent piece commits at its WriteNoSnoop B. A coherent piece
+  // can only have committed while the bridge held its line.
+  function void check_pieces_done(hb_tb_write write, longint cycle);
+    foreach (model.pieces[write.seq][index]) begin
+      hb_tb_piece piece = model.pieces[write.seq][index];
+      if (!write.coherent) begin
+        if (piece.issued && piece.b_cycle < 0)
+          tb_fail($sformatf("B at cycle %0d while the WriteNoSnoop of %s is outstanding", cycle,
+                            piece.describe()));
+        if (!piece.issued && !write.dropped && !piece.empty())
+          tb_fail($sformatf("B at cycle %0d before %s reached memory", cycle, piece.describe()));
+      end else if (!write.dropped && !piece.empty() &&
+                   !ace.held_between(piece.line, write.aw_cycle, cycle)) begin
+        tb_fail($sformatf("B at cycle %0d for %s, whose line the bridge did not hold since the AW",
+                          cycle, piece.describe()));
+      end
+    end
+  endfunction
+
+  // WRITENOSNOOP DATA
+  // A WriteNoSnoop is matched to its piece by line, strobes and data. It may
+  // go out only once every piece of every older write of its stream has
+  // committed or been dropped, which for a non-coherent piece is its B and
+  // for a coherent one needs its line held in between. The pieces of one
+  // burst are not ordered with each other.
+  function void wns_data(hb_tb_ace_txn txn);
+    bit [63:0] mask = 0;
+    bit [7:0] value[64];
+    hb_tb_piece piece;
+    hb_tb_write write;
+    for (int beat = 0; beat <= int'(txn.len); beat++) begin
+      bit [31:0] aligned;
+      aligned = txn.beat_address(beat) & ~32'hF;
+      for (int lane = 0; lane < 16; lane++) begin
+        int offset = int'(aligned[5:0]) + lane;
+        if (!txn.wstrb[beat][lane]) continue;
+        mask[offset]  = 1'b1;
+        value[offset] = txn.wdata[beat][8*lane+:8];
+      end
+    end
+    piece = model.match_write_no_snoop(txn.line, mask, value);
+    if (piece == null)
+      tb_fail($sformatf("%s with strobes %016h matches no non-coherent piece", txn.describe(), mask
+              ));
+    wns_matched++;
+    write = piece.write;
+    piece.txn = txn;
+    piece.issued = 1;
+    piece.aw_first = txn.aw_first;
+    piece.aw_cycle = txn.aw_cycle;
+    txn.piece = piece;
+
+    if (write.responded)
+      tb_fail($sformatf("WriteNoSnoop of %s after the B of its burst", piece.describe()));
+    if (write.dropped && !model.line_victim.exists(write.seq))
+      tb_fail($sformatf("WriteNoSnoop of %s, which was dropped behind an older write",
+                        piece.describe()));
+
+    foreach (model.writes[index]) begin
+      hb_tb_write older = model.writes[index];
+      if (older.seq >= write.seq) break;
+      if (!older.has_effect() || !model.same_stream(older, write)) continue;
+      foreach (model.pieces[older.seq][other]) begin
+        hb_tb_piece prior = model.pieces[older.seq][other];
+        longint dropped = model.drop_cycle(older);
+        if (prior.empty()) continue;
+        if (!older.coherent && prior.b_cycle >= 0 && prior.b_cycle < piece.aw_first) continue;
+        if (!prior.issued && dropped >= 0 && dropped < piece.aw_first) continue;
+        if (older.coherent && !older.dropped &&
+            ace.held_between(prior.line, older.aw_cycle, piece.aw_first))
+          continue;
+        tb_fail($sformatf(
+                "WriteNoSnoop of %s raised AWVALID at cycle %0d before %s had committed (B at cycle %0d)",
+                piece.describe(), piece.aw_first, prior.describe(), prior.b_cycle));
+      end
+    end
+  endfunction
+
+  function void wns_b(hb_tb_ace_txn txn, longint cycle);
+    hb_tb_piece piece = txn.piece;
+    piece.b_cycle = cycle;
+    if (txn.err) model.piece_error(piece, cycle);
+    if (piece.write.has_effect()) note_overlap(piece.write);
+  endfunction
+
+  // Most WriteNoSnoops of one burst outstanding together, AW to B
+  function int burst_overlap(hb_tb_write write);
+    int most = 0;
+    foreach (model.pieces[write.seq][index]) begin
+      hb_tb_piece piece = model.pieces[write.seq][index];
+      int count = 0;
+      if (piece.aw_cycle < 0) continue;
+      foreach (model.pieces[write.seq][other]) begin
+        hb_tb_piece each = model.pieces[write.seq][other];
+        if (each.aw_cycle < 0 || each.aw_cycle > piece.aw_cycle) continue;
+        if (each.b_cycle < 0 || each.b_cycle > piece.aw_cycle) count++;
+      end
+      if (count > most) most = count;
+    end
+    return most;
+  endfunction
+
+  function void note_overlap(hb_tb_write write);
+    int count = burst_overlap(write);
+    if (count > burst_overlap_max) burst_overlap_max = count;
   endfunction
 
   function int pending();
@@ -55,6 +195,8 @@ class hb_tb_scoreboard;
   function void flush();
     for (int port = 0; port < TB_PORTS; port++) begin
       for (int id = 0; id < TB_AXI_IDS; id++) outstanding[port][id].delete();
+      port_order[port].delete();
+      entry_excess[port] = null;
     end
   endfunction
 
@@ -81,7 +223,8 @@ class hb_tb_scoreboard;
         tb_fail($sformatf(
                 "memory byte %08h changed to %02h with no write covering it", addr, ace.mem[addr]));
     end
-    $display("memory check: %0d bytes compared", checked);
+    $display("memory check: %0d bytes compared, %0d WriteNoSnoops matched, at most %0d of one burst outstanding together",
+             checked, wns_matched, burst_overlap_max);
   endfunction
 endclass
 
