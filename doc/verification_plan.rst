@@ -223,6 +223,42 @@ Writes and errors
      - strict full-line writes on both ports with 40-cycle ownership.
        Reports ``write throughput`` and fails below 90% of 1.28 GB/s
      - passes
+   * - ``nc_strict_flag_multi_piece``
+     - four three-piece non-coherent bursts and a two-piece flag in a strict
+       stream. No flag WriteNoSnoop raises AWVALID before the last data
+       piece has its B, and two WriteNoSnoops of one burst are outstanding
+       together
+     - fails on the release 1.0 RTL
+   * - ``nc_piece_b_reverse``
+     - the interconnect answers the three WriteNoSnoops of a burst youngest
+       first, in a strict and in a relaxed window. The device B follows the
+       last of them
+     - fails on the release 1.0 RTL
+   * - ``nc_wns_err_first_piece``, ``nc_wns_err_middle_piece``
+     - WriteNoSnoop error on the first or the middle piece of a three-piece
+       burst with a flag behind it. Both answer SLVERR, the flag and the
+       failed piece never reach memory and the other pieces may. A burst
+       after the ``DROP_STICKY`` clear lands
+     - passes
+   * - ``drop_flag_after_error_b``
+     - BREADY low until every B entry of port 0 is reserved, behind a
+       relaxed data burst that fails its ReadUnique (first round) or its
+       WriteNoSnoop (second round). The strict flag is taken only after the
+       error B, answers SLVERR and never lands, while the other IDs answer
+       OKAY. A flag after the clear lands
+     - fails on the release 1.0 RTL
+
+The write scoreboard checks visibility order per burst. The pieces of one
+burst may become visible in any order, but each of them waits for every
+piece of the older bursts of its stream. Each WriteNoSnoop is matched to its
+piece by line, strobes and data. It must not raise AWVALID before every
+non-coherent piece of an older burst of its stream has its B or was dropped,
+and an older coherent piece must have had its line held in between. A
+device B must follow the B of every WriteNoSnoop of its burst, and for a
+coherent piece a hold of its line since the AW. Bs leave each port in AW
+order, and a port never holds more than ``BQ_DEPTH`` bursts without their
+B. A write dropped behind another never reaches memory. Of the write that
+met the error, only the failed pieces are certain to be absent.
 
 Reconfiguration
 ~~~~~~~~~~~~~~~
