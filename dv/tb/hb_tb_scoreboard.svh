@@ -100,8 +100,9 @@ class hb_tb_scoreboard;
   // A WriteNoSnoop is matched to its piece by line, strobes and data. It may
   // go out only once every piece of every older write of its stream has
   // committed or been dropped, which for a non-coherent piece is its B and
-  // for a coherent one needs its line held in between. The pieces of one
-  // burst are not ordered with each other.
+  // for a coherent one needs its line held in between. A device B already
+  // given settles the whole older write. The pieces of one burst are not
+  // ordered with each other.
   function void wns_data(hb_tb_ace_txn txn);
     bit [63:0] mask = 0;
     bit [7:0] value[64];
@@ -139,14 +140,14 @@ class hb_tb_scoreboard;
       hb_tb_write older = model.writes[index];
       if (older.seq >= write.seq) break;
       if (!older.has_effect() || !model.same_stream(older, write)) continue;
+      if (older.responded && older.b_cycle < piece.aw_first) continue;
       foreach (model.pieces[older.seq][other]) begin
         hb_tb_piece prior = model.pieces[older.seq][other];
         longint dropped = model.drop_cycle(older);
         if (prior.empty()) continue;
         if (!older.coherent && prior.b_cycle >= 0 && prior.b_cycle < piece.aw_first) continue;
         if (!prior.issued && dropped >= 0 && dropped < piece.aw_first) continue;
-        if (older.coherent && !older.dropped &&
-            ace.held_between(prior.line, older.aw_cycle, piece.aw_first))
+        if (older.coherent && ace.held_between(prior.line, older.aw_cycle, piece.aw_first))
           continue;
         tb_fail($sformatf(
                 "WriteNoSnoop of %s raised AWVALID at cycle %0d before %s had committed (B at cycle %0d)",
