@@ -210,9 +210,7 @@ class hb_tb_ref_model;
       hb_tb_piece piece = nc_waiting[line][index];
       bit [7:0] piece_value[64];
       bit same;
-      if (live_only && (piece.write.responded ||
-                        (piece.write.dropped && !line_victim.exists(piece.write.seq))))
-        continue;
+      if (live_only && (piece.write.responded || dropped_behind(piece.write))) continue;
       if (piece.written(piece_value) != mask) continue;
       same = 1;
       for (int offset = 0; offset < 64; offset++)
@@ -430,6 +428,12 @@ class hb_tb_ref_model;
     dropped_at[write.seq] = cycle;
   endfunction
 
+  // Dropped by the bridge behind another write, as opposed to the write that
+  // met the error or one a test marks lost after its WriteBack failed
+  function bit dropped_behind(hb_tb_write write);
+    return write.dropped && dropped_at.exists(write.seq) && !line_victim.exists(write.seq);
+  endfunction
+
   // Cycle from which a write counts as dropped, or -1
   function longint drop_cycle(hb_tb_write write);
     if (!write.dropped || !dropped_at.exists(write.seq)) return -1;
@@ -592,8 +596,12 @@ class hb_tb_ref_model;
           if (write.err_lines[k] == line_of(byte_addr)) in_err_line = 1;
           // A write dropped behind another never becomes visible. Of the
           // write that met the error, only the failed pieces are certain to
-          // be absent, as its other pieces may have committed.
-          if (write.dropped && (!line_victim.exists(write.seq) || in_err_line)) continue;
+          // be absent, as its other pieces may have committed. A test marks
+          // a write lost with the line of a failed WriteBack.
+          if (dropped_behind(write)) continue;
+          if (write.dropped && line_victim.exists(write.seq) && in_err_line) continue;
+          if (write.dropped && !dropped_at.exists(write.seq) && (in_err_line || single_line(write)))
+            continue;
           if (!allowed.exists(byte_addr)) begin
             if (dont_care.exists(byte_addr) && write.dropped) continue;
             allowed[byte_addr].push_back(init_byte(byte_addr));

@@ -132,7 +132,7 @@ class hb_tb_scoreboard;
 
     if (write.responded)
       tb_fail($sformatf("WriteNoSnoop of %s after the B of its burst", piece.describe()));
-    if (write.dropped && !model.line_victim.exists(write.seq))
+    if (model.dropped_behind(write))
       tb_fail($sformatf("WriteNoSnoop of %s, which was dropped behind an older write",
                         piece.describe()));
 
