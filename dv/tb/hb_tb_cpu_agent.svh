@@ -97,6 +97,7 @@ class hb_tb_cpu_scoreboard;
   longint              device_seen;
   longint              read_cells;
   longint              read_cells_cpu;
+  bit                  stale_line[bit [25:0]];  // written before a reset
 
   function new(hb_tb_ref_model model, virtual hb_tb_sys_if sys);
     this.model = model;
@@ -107,6 +108,31 @@ class hb_tb_cpu_scoreboard;
   function int unsigned new_tag();
     if (next_tag > 16'hFFFF) tb_fail("CPU scoreboard ran out of write tags");
     return next_tag++;
+  endfunction
+
+  // BRIDGE AND CLUSTER RESET
+  // A reset loses dirty CPU copies and writes without their B, so every
+  // line written so far ends with contents no rule predicts. Those lines
+  // are left out of the final check, and tests use fresh lines after the
+  // reset. Tags keep counting, so a stale value never aliases a new write.
+  function void reset_event();
+    foreach (writers_of[cell_addr]) stale_line[line_of(cell_addr)] = 1;
+    foreach (model.writes[index]) begin
+      hb_tb_write write = model.writes[index];
+      for (int beat = 0; beat <= int'(write.len); beat++)
+        stale_line[line_of(beat_address(write.addr, write.len, write.size, write.burst, beat))] = 1;
+    end
+    device_by_tag.delete();
+    store_by_tag.delete();
+    tag_by_seq.delete();
+    cells_of.delete();
+    piece_of.delete();
+    writers_of.delete();
+    for (int cpu = 0; cpu < TB_CPUS; cpu++) begin
+      floor[cpu].delete();
+      expanded[cpu].delete();
+      last_seen[cpu].delete();
+    end
   endfunction
 
   // TAGGED DEVICE DATA
@@ -405,6 +431,7 @@ class hb_tb_cpu_scoreboard;
     foreach (ace.mem[addr]) cells[addr&~32'h1] = 1;
     foreach (cells[cell_addr]) begin
       int unsigned tag;
+      if (stale_line.exists(line_of(cell_addr))) continue;
       tag = 32'(cell_tag(cell_addr, ace.read_byte(cell_addr), ace.read_byte(cell_addr + 1)));
       checked++;
       if (!writers.exists(cell_addr)) begin
@@ -458,6 +485,11 @@ class hb_tb_cpu_agent;
   int unsigned             clean_pct;
   longint                  ops;
 
+  // ACCESS IN PROGRESS
+  longint                  op_start;
+  bit               [25:0] op_line;
+  longint                  op_wait_max;
+
   function new(int index, hb_tb_ace_model ace, hb_tb_rng rng);
     this.index = index;
     this.ace = ace;
@@ -468,6 +500,12 @@ class hb_tb_cpu_agent;
     store_pct = 25;
     full_pct = 5;
     clean_pct = 5;
+    op_start = -1;
+  endfunction
+
+  // Cycles the access in progress has waited so far, 0 when idle
+  function longint op_age();
+    return (op_start < 0) ? 0 : ace.sys.cycle - op_start;
   endfunction
 
   function hb_tb_cpu_state_e line_state(bit [25:0] line);
@@ -511,7 +549,11 @@ class hb_tb_cpu_agent;
         bit [25:0] line = line_of(lines[rng.range(0, lines.size()-1)]);
         if (ace.trace)
           $display("[%0d] CPU %0d %s line %08h", ace.sys.cycle, index, op.name(), {line, 6'b0});
+        op_start = ace.sys.cycle;
+        op_line  = line;
         ace.cpu_op(this, op, line);
+        if (ace.sys.cycle - op_start > op_wait_max) op_wait_max = ace.sys.cycle - op_start;
+        op_start = -1;
         ops++;
       end
     end

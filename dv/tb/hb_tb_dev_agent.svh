@@ -53,6 +53,7 @@ class hb_tb_dev_agent;
   int unsigned                aw_gap_pct;
   int unsigned                w_gap_pct;
   int unsigned                b_ready_pct;
+  bit                         b_hold;  // BREADY held low while set
   int unsigned                ar_gap_pct;
   int unsigned                r_ready_pct;
   bit                         r_hold;  // RREADY held low while set
@@ -79,6 +80,7 @@ class hb_tb_dev_agent;
   hb_tb_write                 awaiting    [$];
   longint                     w_bytes;
   longint                     aw_count;
+  longint                     b_count;
 
   // READ DRIVER STATE
   hb_tb_read                  ar_queue    [$];
@@ -225,7 +227,10 @@ class hb_tb_dev_agent;
       end
     end
 
-    if (b_fire) sb.b_seen(port, vif.bid, vif.bresp, sys.cycle);
+    if (b_fire) begin
+      b_count++;
+      sb.b_seen(port, vif.bid, vif.bresp, sys.cycle);
+    end
     sample_read();
   endfunction
 
@@ -270,7 +275,7 @@ class hb_tb_dev_agent;
       vif.wlast = w_queue[0].last[w_beat];
     end
 
-    vif.bready = rng.chance(b_ready_pct);
+    vif.bready = rng.chance(b_ready_pct) && !b_hold;
     drive_read();
   endfunction
 
