@@ -212,5 +212,6 @@ package hb_tb_pkg;
   `include "hb_tb_tests_rresp.svh"
   `include "hb_tb_tests_cover.svh"
   `include "hb_tb_tests_hunt.svh"
+  `include "hb_tb_tests_isolation.svh"
 
 endpackage

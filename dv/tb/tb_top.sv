@@ -177,6 +177,7 @@ module tb_top;
     if (test == null) test = create_rresp_test(name, env);
     if (test == null) test = create_cover_test(name, env);
     if (test == null) test = create_hunt_test(name, env);
+    if (test == null) test = create_isolation_test(name, env);
     if (test == null) tb_fail("unknown test name");
     test.run();
   end
