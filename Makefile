@@ -64,13 +64,18 @@ test-run:
 	scripts/run_tests.sh dv/tests/cases/regression.list dv/tests/cases/known_failures.list
 
 # SOAK (outside CI, after make test-build)
-# The system test on a range of seeds. TEST_JOBS sets how many run at once.
+# The system test and the apply bound test on ranges of seeds. TEST_JOBS
+# sets how many run at once.
 SOAK_TEST ?= system_random
 SOAK_FIRST ?= 1
 SOAK_LAST ?= 200
+SOAK_APPLY_TEST ?= apply_bound_random
+SOAK_APPLY_FIRST ?= 1
+SOAK_APPLY_LAST ?= 100
 soak:
 	mkdir -p $(BUILD)
 	seq $(SOAK_FIRST) $(SOAK_LAST) | sed 's/^/$(SOAK_TEST) /' > $(BUILD)/soak.list
+	seq $(SOAK_APPLY_FIRST) $(SOAK_APPLY_LAST) | sed 's/^/$(SOAK_APPLY_TEST) /' >> $(BUILD)/soak.list
 	scripts/run_tests.sh $(BUILD)/soak.list
 
 # COVERAGE
