@@ -593,8 +593,16 @@ end if any apply exceeded its bound or if the traffic on either port ran
 out before the apply ended.
 
 ``make soak`` runs ``system_random`` on seeds ``SOAK_FIRST`` to
-``SOAK_LAST`` (1 to 200 by default) after ``make test-build``, outside CI.
-``TEST_JOBS`` sets how many runs go at once.
+``SOAK_LAST`` (1 to 200 by default) and ``apply_bound_random`` on seeds
+``SOAK_APPLY_FIRST`` to ``SOAK_APPLY_LAST`` (1 to 100) after ``make
+test-build``, outside CI. ``TEST_JOBS`` sets how many runs go at once.
+
+The isolation tests hold one device's BREADY low with the CPU agents on its
+lines, and build the apply cases found in the review of the revisions after
+release 1.0. A testbench monitor on the ACE port checks ``RACK_BOUND`` (48
+cycles from the last R beat of every ReadUnique or MakeUnique to its RACK,
+where no AC handshake falls in between), and the CPU agents report how long
+each access waited.
 
 .. list-table::
    :header-rows: 1
@@ -613,6 +621,51 @@ out before the apply ended.
      - every apply within its bound under the target's conditions, seeds 1
        to 8. Reports its longest ``apply time``
      - fails on all eight seeds, known issue
+   * - ``bready_low_isolation``
+     - seeds 1 and 2. Port 0 holds BREADY low for 5,000 cycles while its
+       tagged writes target the CPU lines. Every CPU access within 1,000
+       cycles, every port 1 read within 1,000 cycles, RACK bound and CR
+       bound. Port 1 writes whole lines at no less than 7.2 bytes per cycle
+       (90% of its 640 MB/s share). Port 0 reserves exactly 40 B entries,
+       AWREADY is low while all are reserved and no AW is refused for 1,000
+       cycles below that. After BREADY rises, B in AW order on each port, CPU
+       scoreboard and memory
+     - fails on release 1.0, known issue
+   * - ``bready_low_reset``
+     - as ``bready_low_isolation``, with reset asserted at the end of the
+       stall while BREADY is still low. Quiet outputs in reset, an access at
+       reset release answered SLVERR and logged with code 3, registers at
+       reset values, then traffic with the CPU agents on fresh lines and the
+       same final checks
+     - fails on release 1.0, known issue
+   * - ``apply_nc_chain_flip``
+     - 26 partly written lines of port 0 held in window 0 (idle counter off,
+       ``LOW_WATER`` 1). A strict chain of one ID runs (whole line in window
+       0, 16 and 8 beats in non-coherent window 2, half a line in window 0),
+       and the APPLY write that turns window 0 non-coherent follows the last
+       AW of the chain. Apply within 256 cycles, no line held after it,
+       memory
+     - fails on release 1.0 (336 cycles), known issue
+   * - ``full_line_waiting_write_apply``
+     - both ports stream whole lines into window 1 while port 0 sends four
+       pairs of a whole-line write and a write of the same bytes with
+       another ID. The APPLY write (window 1 to strict) follows the last
+       pair. Apply within 256 cycles, each pair line taken and written back
+       exactly once, memory
+     - fails on release 1.0 (282 cycles, each line taken twice), known issue
+   * - ``full_line_waiting_write_read``
+     - a whole-line write, a write of the same bytes with another ID waiting
+       behind it and a port 1 read of the line, without and then with an
+       apply that turns window 1 non-coherent. Read and both B within 400
+       cycles of the read's AR (about 160 cycles of interconnect latency in
+       the chain), the apply switches within 256 cycles, memory
+     - passes
+   * - ``nc_long_burst_apply``
+     - 64-beat and 256-beat non-coherent bursts accepted just before an
+       apply under whole-line traffic on both ports. Bound 256 cycles plus
+       one per beat beyond 16 and 4 per piece beyond three (324 and 612),
+       memory
+     - fails on release 1.0 (470 and 1,691 cycles), known issue
    * - ``hunt_snoop_storm``
      - one CPU line per coherent window, CPU agents without think time and
        60% partial writes to those lines from both ports, with every check

@@ -43,7 +43,7 @@ class hb_tb_rack_monitor;
   function void violation(string reason);
     violations++;
     if (first_violation == "") first_violation = reason;
-    $display("[%0d] RACK check: %s", sys.cycle, reason);
+    if (violations <= 10) $display("[%0d] RACK check: %s", sys.cycle, reason);
   endfunction
 
   task run();
@@ -502,6 +502,12 @@ class hb_tb_isolation_apply_test extends hb_tb_reconfig_test;
     super.new(env);
   endfunction
 
+  // A drain that runs long is measured rather than aborted
+  task setup_apply_case();
+    base_setup(8);
+    env.apb.write_ok(REG_DRAIN_TIMEOUT, 32'hFFFF);
+  endtask
+
   task set_evict(int idle_cycles, int low_water);
     env.apb.write_ok(REG_EVICT, {10'b0, 6'(low_water), 16'(idle_cycles)});
   endtask
@@ -550,7 +556,7 @@ class hb_tb_apply_nc_chain_flip_test extends hb_tb_isolation_apply_test;
     hb_tb_window_t next[TB_WINDOWS];
     hb_tb_write last_write;
     env.watchdog_limit = 100_000;
-    base_setup(8);
+    setup_apply_case();
     set_evict(0, 1);
 
     for (int line = 0; line < HeldLines; line++)
@@ -614,7 +620,7 @@ class hb_tb_full_line_waiting_write_apply_test extends hb_tb_isolation_apply_tes
     hb_tb_window_t next[TB_WINDOWS];
     hb_tb_write last_write;
     env.watchdog_limit = 100_000;
-    base_setup(8);
+    setup_apply_case();
     set_evict(64, 1);
 
     next = env.windows;
@@ -743,7 +749,7 @@ class hb_tb_full_line_waiting_write_read_test extends hb_tb_isolation_apply_test
 
   virtual task body();
     env.watchdog_limit = 100_000;
-    base_setup(8);
+    setup_apply_case();
     one_case(0, 0);
     one_case(1, 1);
     set_irq_enable(1);
@@ -813,7 +819,7 @@ class hb_tb_nc_long_burst_apply_test extends hb_tb_isolation_apply_test;
 
   virtual task body();
     env.watchdog_limit = 200_000;
-    base_setup(8);
+    setup_apply_case();
     next_base = 32'h1000_4000;
     one_case(64, LongBase);
     one_case(256, LongBase + 32'h1000);
