@@ -642,17 +642,17 @@ each access waited.
      - 26 partly written lines of port 0 held in window 0 (idle counter off,
        ``LOW_WATER`` 1). A strict chain of one ID runs (whole line in window
        0, 16 and 8 beats in non-coherent window 2, half a line in window 0),
-       and the APPLY write that turns window 0 non-coherent follows the last
-       AW of the chain. Apply within 256 cycles, no line held after it,
-       memory
-     - fails on release 1.0 (336 cycles), known issue
+       and the APPLY write that turns window 0 non-coherent follows the AW of
+       the second non-coherent burst in one case and of the last burst in the
+       other. Apply within 256 cycles, no line held after it, memory
+     - fails on release 1.0 (340 and 336 cycles), known issue
    * - ``full_line_waiting_write_apply``
-     - both ports stream whole lines into window 1 while port 0 sends four
+     - both ports stream whole lines into window 1 while port 0 sends two
        pairs of a whole-line write and a write of the same bytes with
        another ID. The APPLY write (window 1 to strict) follows the last
        pair. Apply within 256 cycles, each pair line taken and written back
        exactly once, memory
-     - fails on release 1.0 (282 cycles, each line taken twice), known issue
+     - fails on release 1.0 (280 cycles, each line taken twice), known issue
    * - ``full_line_waiting_write_read``
      - a whole-line write, a write of the same bytes with another ID waiting
        behind it and a port 1 read of the line, without and then with an

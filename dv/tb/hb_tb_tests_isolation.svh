@@ -343,11 +343,9 @@ class hb_tb_bready_low_test extends hb_tb_system_random_test;
 
   // STALL
   task stall();
-    longint start_cycle;
     longint measure_cycle;
     longint measure_bytes;
     real rate;
-    int waited;
 
     env.dev[0].b_hold = 1;
     for (int count = 0; count < PortZeroBursts; count++) begin
@@ -357,7 +355,6 @@ class hb_tb_bready_low_test extends hb_tb_system_random_test;
     end
     for (int count = 0; count < PortOneBursts; count++) env.send(1, stream_burst());
 
-    start_cycle = env.sys.cycle;
     watching = 1;
     fork
       watch_stall();
@@ -537,62 +534,84 @@ endclass
 // Port 0 holds 26 partly written lines of window 0 (coherent, strict) with
 // the idle counter off. A strict chain of one ID then runs: A (whole line,
 // window 0), N1 (16 beats) and N2 (8 beats) in window 2 (non-coherent), and
-// C (half a line, window 0). The APPLY write follows C's AW handshake and
-// turns window 0 non-coherent, so the drain writes back the 26 lines and
-// the lines of A and C behind the round trips of N1 and N2. The held lines
-// and the chain use 31 of the 32 line buffers, so LOW_WATER of 1 closes
-// none of them early.
+// C (half a line, window 0). The APPLY write turns window 0 non-coherent,
+// so the drain writes back the 26 lines and the line of A (and of C, when
+// accepted) behind the round trips of N1 and N2. It follows N2's AW
+// handshake in the first case, when N2 may still wait in decode, and C's in
+// the second. The held lines and the chain use 31 of the 32 line buffers,
+// so LOW_WATER of 1 closes none of them early.
 class hb_tb_apply_nc_chain_flip_test extends hb_tb_isolation_apply_test;
   localparam int HeldLines = 26;
   localparam bit [31:0] HeldBase = 32'h1000_2000;
   localparam bit [31:0] ChainCoherent = 32'h1000_3000;
   localparam bit [31:0] ChainNonCoherent = 32'h3000_3000;
 
+  hb_tb_window_t base_windows[TB_WINDOWS];
+
   function new(hb_tb_env env);
     super.new(env);
   endfunction
 
-  virtual task body();
+  function string b_delay(bit [31:0] addr);
+    hb_tb_write write = find_write(0, addr);
+    if (write == null) return "not accepted";
+    if (!write.responded) return "no B";
+    return $sformatf("%0d", write.b_cycle - apply_cycle);
+  endfunction
+
+  task one_case(int number, bit after_c);
     hb_tb_window_t next[TB_WINDOWS];
-    hb_tb_write last_write;
-    env.watchdog_limit = 100_000;
-    setup_apply_case();
+    hb_tb_write trigger;
+    bit [31:0] held;
+    bit [31:0] coherent;
+    bit [31:0] non_coherent;
+    string what;
+    held = HeldBase + 32'h2000 * 32'(number);
+    coherent = ChainCoherent + 32'h2000 * 32'(number);
+    non_coherent = ChainNonCoherent + 32'h2000 * 32'(number);
+    what = after_c ? "APPLY after C" : "APPLY after N2";
+    idle_apply(base_windows, env.port_enable);
     set_evict(0, 1);
 
     for (int line = 0; line < HeldLines; line++)
-      env.send(0, env.make_burst(0, 4'h3, HeldBase + 32'(64 * line) + 32'(16 * (line % 3)), 1, 3,
+      env.send(0, env.make_burst(0, 4'h3, held + 32'(64 * line) + 32'(16 * (line % 3)), 1, 3,
                                  BURST_INCR));
     wait_port(0, 10_000);
     env.cycles(20);
     if (env.ace.held_count() != HeldLines)
-      tb_fail($sformatf("bridge holds %0d lines before the chain, expected %0d",
+      tb_fail($sformatf("%s: bridge holds %0d lines before the chain, expected %0d", what,
                         env.ace.held_count(), HeldLines));
 
     next = env.windows;
     next[0].coherent = 0;
     stage(next, env.port_enable);
     prepare_apply();
-    env.send(0, env.make_burst(0, 4'h3, ChainCoherent, 7, 3, BURST_INCR));
-    env.send(0, env.make_burst(0, 4'h3, ChainNonCoherent, 15, 3, BURST_INCR));
-    env.send(0, env.make_burst(0, 4'h3, ChainNonCoherent + 32'h80, 7, 3, BURST_INCR));
-    env.send(0, env.make_burst(0, 4'h3, ChainCoherent + 32'h40, 3, 3, BURST_INCR));
-    wait_accepted(0, ChainCoherent + 32'h40, last_write, 4_000);
+    env.send(0, env.make_burst(0, 4'h3, coherent, 7, 3, BURST_INCR));
+    env.send(0, env.make_burst(0, 4'h3, non_coherent, 15, 3, BURST_INCR));
+    env.send(0, env.make_burst(0, 4'h3, non_coherent + 32'h80, 7, 3, BURST_INCR));
+    env.send(0, env.make_burst(0, 4'h3, coherent + 32'h40, 3, 3, BURST_INCR));
+    wait_accepted(0, after_c ? coherent + 32'h40 : non_coherent + 32'h80, trigger, 4_000);
     issue_apply(1);
     wait_apply_end(4_000);
-    finish_apply(APPLY_SWITCHED, "window 0 to non-coherent with 26 held lines");
-    $display("chain B cycles after the APPLY write: %0d %0d %0d %0d",
-             find_write(0, ChainCoherent).b_cycle - apply_cycle,
-             find_write(0, ChainNonCoherent).b_cycle - apply_cycle,
-             find_write(0, ChainNonCoherent + 32'h80).b_cycle - apply_cycle,
-             last_write.b_cycle - apply_cycle);
-    check_apply_time("non-coherent chain in a flipping window", ApplyTarget);
+    finish_apply(APPLY_SWITCHED, $sformatf("window 0 to non-coherent with 26 held lines, %s", what));
+    $display("%s: chain B after the APPLY write: A %s, N1 %s, N2 %s, C %s", what, b_delay(coherent),
+             b_delay(non_coherent), b_delay(non_coherent + 32'h80), b_delay(coherent + 32'h40));
+    check_apply_time($sformatf("non-coherent chain in a flipping window, %s", what), ApplyTarget);
     if (env.ace.held_count() != 0)
-      defer_fail($sformatf("bridge still holds %0d lines of the flipped window after the apply",
-                           env.ace.held_count()));
+      defer_fail($sformatf("%s: bridge still holds %0d lines of the flipped window after the apply",
+                           what, env.ace.held_count()));
 
     set_evict(8, 4);
     env.apb.write_ok(REG_IRQ_ENABLE, 0);
     env.drain_and_check(20_000);
+  endtask
+
+  virtual task body();
+    env.watchdog_limit = 100_000;
+    setup_apply_case();
+    base_windows = env.windows;
+    one_case(0, 0);
+    one_case(1, 1);
     set_irq_enable(1);
     env.expect_no_error();
     report_deferred();
@@ -601,14 +620,16 @@ endclass
 
 // FULL LINE WITH A WAITING WRITE, DURING AN APPLY
 // Both ports stream whole lines into window 1 (coherent, relaxed). Port 0
-// then sends pairs: F (ID 1) writes line L whole and P (ID 2) writes the
-// same bytes, so P waits to be placed until F commits. The APPLY write
+// then sends two pairs: F (ID 1) writes line L whole and P (ID 2) writes
+// the same bytes, so P waits to be placed until F commits. P also holds
+// back the pieces behind it on port 0, so each pair adds an ownership
+// latency to the drain. The APPLY write
 // follows the last P and turns window 1 strict, which gives no line a close
 // reason. Each L must then be taken once and written back once, because P
 // merges after F's commit instead of waiting for a WriteBack and a second
 // ownership request.
 class hb_tb_full_line_waiting_write_apply_test extends hb_tb_isolation_apply_test;
-  localparam int Pairs = 4;
+  localparam int Pairs = 2;
   localparam int Bursts = 90;
   localparam bit [31:0] PairBase = 32'h2000_2000;
 
