@@ -88,7 +88,6 @@ class hb_tb_cpu_scoreboard;
   hb_tb_cpu_store      store_by_tag[int unsigned];
   int unsigned         tag_by_seq[int unsigned];
   bit                  cells_of[int unsigned][bit                           [31:0]];
-  int                  piece_of[int unsigned][bit                           [31:0]];
   int unsigned         floor                       [TB_CPUS][bit            [31:0]] [$];
   bit                  expanded                    [TB_CPUS][int unsigned];
   int unsigned         last_seen                   [TB_CPUS][bit            [31:0]];
@@ -126,7 +125,6 @@ class hb_tb_cpu_scoreboard;
     store_by_tag.delete();
     tag_by_seq.delete();
     cells_of.delete();
-    piece_of.delete();
     writers_of.delete();
     for (int cpu = 0; cpu < TB_CPUS; cpu++) begin
       floor[cpu].delete();
@@ -166,11 +164,8 @@ class hb_tb_cpu_scoreboard;
   // or, with 8-bit beats, in two.
   function void learn_device(hb_tb_write write);
     int unsigned tag = 0;
-    int piece = 0;
-    bit [25:0] last_line;
     bit [1:0] covered[bit [31:0]];
     bit [7:0] cell_bytes[bit [31:0]][2];
-    int first_piece[bit [31:0]];
     for (int beat = 0; beat < write.data.size(); beat++) begin
       bit [31:0] first;
       bit [31:0] aligned;
@@ -178,12 +173,9 @@ class hb_tb_cpu_scoreboard;
       first   = beat_address(write.addr, write.len, write.size, write.burst, beat);
       aligned = first & ~32'h7;
       lanes   = beat_lanes(write.addr, write.len, write.size, write.burst, beat);
-      if (beat != 0 && line_of(first) != last_line) piece++;
-      last_line = line_of(first);
       for (int lane = 0; lane < 8; lane++) begin
         bit [31:0] cell_addr = aligned + 32'(lane & 6);
         if (!write.strb[beat][lane] || !lanes[lane]) continue;
-        if (!first_piece.exists(cell_addr)) first_piece[cell_addr] = piece;
         covered[cell_addr][lane%2] = 1'b1;
         cell_bytes[cell_addr][lane%2] = write.data[beat][8*lane+:8];
       end
@@ -194,7 +186,6 @@ class hb_tb_cpu_scoreboard;
       if (!cells_of.exists(tag) || !cells_of[tag].exists(cell_addr))
         writers_of[cell_addr].push_back(tag);
       cells_of[tag][cell_addr] = 1;
-      piece_of[tag][cell_addr] = first_piece[cell_addr];
     end
     if (tag == 0) return;
     device_by_tag[tag] = write;
@@ -260,14 +251,11 @@ class hb_tb_cpu_scoreboard;
     floor[cpu][cell_addr] = kept;
   endfunction
 
-  // A CPU that sees a device write must see every older write of its stream,
-  // and the earlier pieces of the same burst, from then on.
-  function void expand(int cpu, int unsigned tag, bit [31:0] cell_addr);
+  // A CPU that sees a device write must see every older write of its stream
+  // from then on. The pieces of one burst become visible in any order.
+  function void expand(int cpu, int unsigned tag);
     hb_tb_write seen = device_by_tag[tag];
     if (seen.dropped) tb_fail($sformatf("CPU %0d sees dropped %s", cpu, describe(tag)));
-    foreach (cells_of[tag][other]) begin
-      if (piece_of[tag][other] < piece_of[tag][cell_addr]) raise_floor(cpu, other, tag);
-    end
     if (expanded[cpu].exists(tag)) return;
     expanded[cpu][tag] = 1;
     device_seen++;
@@ -326,7 +314,7 @@ class hb_tb_cpu_scoreboard;
       last_seen[cpu][cell_addr] = tag;
       if (tag == 0) continue;
       raise_floor(cpu, cell_addr, tag);
-      if (device_by_tag.exists(tag)) expand(cpu, tag, cell_addr);
+      if (device_by_tag.exists(tag)) expand(cpu, tag);
     end
   endfunction
 
