@@ -9,7 +9,7 @@ RUN_LIMIT=480  # seconds for any one proof run
 # Each row gives the sby file, its task, the properties it proves and how.
 # The longest runs come first, so that two run slots finish close together.
 PROOFS=(
-  "hb_ingress_trk|bmc|b_once b_lost b_order b_after_pieces epoch_table beat_once beat_lost|bounded, depth ING_DEPTH (smtbmc bitwuzla) at 4 entries, 2 lines, 2 windows, 2 IDs per port"
+  "hb_ingress_trk|bmc|b_once b_lost b_order b_after_pieces bq_per_burst epoch_table beat_once beat_lost|bounded, depth ING_DEPTH (smtbmc bitwuzla) at 4 entries, 2 lines, 2 windows, 2 IDs per port"
   "hb_ingress_trk|cover|decerr_b_checked good_b_checked multi_piece_b_checked piece_checked beat_delivered|reached by cover traces within depth ING_DEPTH (smtbmc bitwuzla) at 4 entries, 2 lines, 2 windows, 2 IDs per port"
   "hb_lb_snoop|cover|refill_after_take writeback_after_refill|reached by a cover trace within depth 24 (smtbmc yices) at 2 lines, 4 entries, 2 windows, 2 IDs per port"
   "hb_tracker|full|order once lost port poison place data progress report|bounded, depth 10 (smtbmc yices) at 32 entries, 32 lines, 16 IDs per port"

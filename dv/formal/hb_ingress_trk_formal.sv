@@ -116,6 +116,12 @@ module hb_ingress_trk_formal
   logic [COUNT_W-1:0] watch_b_ahead_q;
   logic [COUNT_W-1:0] watch_pieces_ahead_q;
   logic [NUM_TRK-1:0] watch_trk_q;  // tracker entries holding a piece of the watched burst
+
+  // PIECES IN THE TRACKER
+  logic [NUM_TRK-1:0] entry_live_q;
+  logic [NUM_TRK-1:0] entry_open_q;  // its burst has more pieces to come
+  logic [NUM_TRK-1:0][PORT_IDX_W-1:0] entry_port_q;
+  logic [NUM_TRK-1:0][BQ_IDX_W-1:0] entry_bq_q;
   logic [1:0] watch_piece_count_q;  // pieces placed, saturating
 
   // WATCHED BEAT ON PORT 0
@@ -149,6 +155,7 @@ module hb_ingress_trk_formal
   logic b_order_bad_s0;
   logic b_early_bad_s0;
   logic piece_table_bad_s0;
+  logic bq_shared_bad_s0;
   logic beat_twice_bad_s0;
   logic beat_lost_bad_s0;
   logic extra_b_bad_q;
@@ -156,6 +163,7 @@ module hb_ingress_trk_formal
   logic b_order_bad_q;
   logic b_early_bad_q;
   logic piece_table_bad_q;
+  logic bq_shared_bad_q;
   logic beat_twice_bad_q;
   logic beat_lost_bad_q;
 
@@ -525,6 +533,36 @@ module hb_ingress_trk_formal
     end
   end
 
+  // B ENTRIES OF THE PIECES IN THE TRACKER
+  // A piece is open while its port has not yet placed the last piece of its burst.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_live_q <= '0;
+      entry_open_q <= '0;
+      entry_port_q <= '0;
+      entry_bq_q   <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_TRK; i++) begin
+        if (lb_trk_alloc_valid_s0 && (lb_trk_alloc_s0.trk == TRK_IDX_W'(i))) begin
+          entry_live_q[i] <= 1'b1;
+          entry_open_q[i] <= !lb_trk_alloc_s0.piece.last;
+          entry_port_q[i] <= lb_trk_alloc_s0.port;
+          entry_bq_q[i]   <= lb_trk_alloc_s0.piece.bq;
+        end else begin
+          for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+            if (trk_lb_retire_valid_s0[p] && (trk_lb_retire_s0[p].trk == TRK_IDX_W'(i))) begin
+              entry_live_q[i] <= 1'b0;
+            end
+          end
+          if (lb_trk_alloc_valid_s0 && lb_trk_alloc_s0.piece.last
+              && (entry_port_q[i] == lb_trk_alloc_s0.port)) begin
+            entry_open_q[i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // PIECES OF THE WATCHED BURST IN THE TRACKER
   // A retire clears its entry before a placement into the same entry sets it again.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -603,7 +641,17 @@ module hb_ingress_trk_formal
     end
 
     // The B of the watched burst waits for its last piece and for every piece to retire.
-    b_early_bad_s0 = watch_b_head_s0 && ((watch_trk_q != '0) || !watch_pieces_done_q);
+    b_early_bad_s0   = watch_b_head_s0 && ((watch_trk_q != '0) || !watch_pieces_done_q);
+
+    // The live pieces of a port share a B entry exactly when they belong to one burst, which
+    // the tracker relies on to leave a non-coherent piece's own burst out of its row.
+    bq_shared_bad_s0 = 1'b0;
+    for (int unsigned i = 0; i < NUM_TRK; i++) begin
+      if (lb_trk_alloc_valid_s0 && entry_live_q[i] && (entry_port_q[i] == lb_trk_alloc_s0.port)
+          && (entry_open_q[i] != (entry_bq_q[i] == lb_trk_alloc_s0.piece.bq))) begin
+        bq_shared_bad_s0 = 1'b1;
+      end
+    end
 
     piece_table_bad_s0 = 1'b0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -643,6 +691,7 @@ module hb_ingress_trk_formal
       b_order_bad_q     <= 1'b0;
       b_early_bad_q     <= 1'b0;
       piece_table_bad_q <= 1'b0;
+      bq_shared_bad_q   <= 1'b0;
       beat_twice_bad_q  <= 1'b0;
       beat_lost_bad_q   <= 1'b0;
     end else begin
@@ -651,6 +700,7 @@ module hb_ingress_trk_formal
       b_order_bad_q     <= b_order_bad_s0;
       b_early_bad_q     <= b_early_bad_s0;
       piece_table_bad_q <= piece_table_bad_s0;
+      bq_shared_bad_q   <= bq_shared_bad_s0;
       beat_twice_bad_q  <= beat_twice_bad_s0;
       beat_lost_bad_q   <= beat_lost_bad_s0;
     end
@@ -668,6 +718,9 @@ module hb_ingress_trk_formal
 
   b_after_pieces_ap :
   assert property (@(posedge clk) !b_early_bad_q);
+
+  bq_per_burst_ap :
+  assert property (@(posedge clk) !bq_shared_bad_q);
 
   epoch_table_ap :
   assert property (@(posedge clk) !piece_table_bad_q);
