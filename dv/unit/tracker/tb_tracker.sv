@@ -450,6 +450,32 @@ module tb_tracker;
     clear_sticky(1);
   endtask
 
+  // A piece of a failed non-coherent burst placed after the failure finds its stream marked
+  // and is dropped, while the sibling placed before it commits
+  task automatic test_nc_drop_late();
+    int unsigned t[3];
+    place_burst_piece(0, 4, 1'b0, 1'b0, 19, 1'b0, t[0]);  // seq 0 and 1
+    place_burst_piece(0, 4, 1'b0, 1'b0, 20, 1'b0, t[1]);
+    finish_data(0, t[0]);
+    finish_data(0, t[1]);
+    fail_line(19);
+    idle_cycles(3);
+    expect_outcome("failed piece", 0, 1'b1);
+    if (trk_reg_drop_sticky_q != 2'b01) fail("port 0 stream drop not in force");
+    place_burst_piece(0, 4, 1'b0, 1'b0, 21, 1'b1, t[2]);  // seq 2, last piece
+    finish_data(0, t[2]);
+    if (!obs.err.valid || obs.err.id != 4 || obs.err.port != 0)
+      fail("stream drop event missing for the late piece");
+    own(20);
+    own(21);
+    idle_cycles(4);
+    expect_outcome("earlier sibling", 1, 1'b0);
+    expect_outcome("late sibling", 2, 1'b1);
+    if (model.burst_count != 1 || model.burst_err_count != 1)
+      fail("the burst did not complete with an error");
+    clear_sticky(0);
+  endtask
+
   task automatic test_random();
     repeat (RANDOM_CYCLES) random_cycle();
   endtask
@@ -509,6 +535,7 @@ module tb_tracker;
       "steal_rerequest": test_steal_rerequest();
       "nc_burst":        test_nc_burst();
       "nc_drop":         test_nc_drop();
+      "nc_drop_late":    test_nc_drop_late();
       default:           fail("unknown test");
     endcase
     drain();
