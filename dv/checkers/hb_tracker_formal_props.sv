@@ -7,7 +7,7 @@ module hb_tracker_formal_props
     input logic                       rst_n,
     input logic                       lb_trk_alloc_valid_s0,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the entry index, stream, line, B entry and last flag of a placement and the entry
+    // Only the entry index, stream, kind, line and last flag of a placement and the entry
     // index and end flag of a word are used.
     input trk_alloc_t                 lb_trk_alloc_s0,
     input logic       [NUM_PORTS-1:0] ing_trk_word_fire_s0,
