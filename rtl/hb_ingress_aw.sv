@@ -97,7 +97,7 @@ module hb_ingress_aw
   end
 
   // DECODE LEAVES
-  // Every burst holds a B entry, so an error burst no longer waits for older bursts of its ID.
+  // Bs leave in acceptance order, so an error burst leaves decode without waiting for its ID.
   assign dec_err_s0 = (dec_s0.resp != RESP_OKAY);
   assign dec_leave_s0 = aw_port_dec_full_q && wc_aw_room_s0 &&
       (dec_err_s0 || (pg_aw_room_s0 && (dec_s0.coherent || nc_room_s0)));
