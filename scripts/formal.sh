@@ -48,7 +48,9 @@ running=0
 for row in "${PROOFS[@]}"; do
   IFS='|' read -r sby_base task _ _ <<< "$row"
   name=$(run_name "$sby_base" "$task")
-  TMPDIR=/tmp timeout "$RUN_LIMIT" sby -f --prefix "$BUILD/$sby_base" "dv/formal/$sby_base.sby" $task \
+  # Each run gets its own work folder. Runs of one sby file under a shared
+  # prefix share one status database, which two runs at once can corrupt.
+  TMPDIR=/tmp timeout "$RUN_LIMIT" sby -f -d "$BUILD/$name" "dv/formal/$sby_base.sby" $task \
     > "$BUILD/$name.log" 2>&1 &
   running=$((running + 1))
   if [ "$running" -ge 2 ]; then
