@@ -291,19 +291,21 @@ become ready later do not hold RACK. No device signal enters the retire
 condition, so the hold ends without help from the device ports.
 
 The interface bounds RACK by ``RACK_BOUND`` after the last R beat when no AC
-handshake falls in between. We reach it as follows. The terms are estimates
-until the RACK bound assertion has run on the random tests.
+handshake falls in between. Counting the cycle of the last R beat as t and
+the RACK cycle as r, the RTL keeps r - t at most NUM_TRK + 4 + h, which is
+36 + h at full size:
 
+* the fill beat is registered at t+1, and at t+2 the line reads as owned and
+  its ready entries set their hold bits
+* from t+3 each port retires one eligible entry per cycle in round-robin
+  order, so every held entry has retired by t+2+NUM_TRK
+* the hold clears in the next cycle and the ``ace_rack`` flop adds one more
+* every AC handshake holds commits for one cycle, and h counts the AC
+  handshakes from the last R beat of the oldest response still waiting for
+  its RACK, because RACKs leave in order at one a cycle.
 
-* the owned pulse comes one cycle after the last fill beat
-* a port retires one eligible entry per cycle in round-robin order, and at
-  most 32 entries are eligible, so every held entry retires within 32 cycles
-* the RACK queue and the ``ace_rack`` flop add 2 cycles
-* RACKs queued ahead leave one per cycle, at the rate at which their last
-  beats arrived, so the queue adds no more than the wait of its head.
-
-That comes to about 36 cycles. Without an AC handshake nothing freezes
-commits or locks a line, and a snoop adds its lock time to the wait.
+With no held entry r - t is 4. ``hb_rack_bound_checker`` asserts the bound
+in every top-level test.
 
 Two-slot line storage
 ---------------------

@@ -184,6 +184,19 @@ image, with the strobes in ``strb``). ``ace_lb_wr_ready_s0`` takes it.
 (``snp_lb_freeze_s0``) while the request stays in the output register, so
 the engine must not expect a raised valid to stay high.
 
+A WriteNoSnoop is requested only while ``trk_lb_line_ready_s0`` of its
+line is high. WriteBack and Evict requests wait in one ring and WriteNoSnoop
+requests in another, and the two take turns for the output register. While
+``reg_lb_drain_q`` is high (an apply drains, the same flop as
+``reg_ace_drain_q``) a queued WriteNoSnoop goes ahead of every queued
+WriteBack or Evict. A request already in the output register stays there.
+
+A fully written owned line does not request its WriteBack while a coherent
+piece on ``ing_lb_piece_q`` of either port has its address, unless the line
+has a close reason: a read (``rdp_lb_line_close_s0``),
+``reg_lb_close_windows_q``, low water, idle expiry or a non-coherent piece of
+the same address. A closed line goes through closing to its WriteBack.
+
 ``ace_lb_fill_valid_q`` and ``ace_lb_fill_q`` (``fill_t``) carry one R beat of
 an ownership request, already registered in the engine. The line buffer
 never refuses it. A beat with ``has_data`` writes all 16 bytes of the word
@@ -306,7 +319,8 @@ Register unit
 The register unit drives the active configuration (``reg_all_windows_q``,
 ``reg_all_port_enable_q``), per-port quiesce
 (``reg_ing_quiesce_q``: AW and AR stop), the set of windows whose held lines
-must close (``reg_lb_close_windows_q``), drain priority (``reg_ace_drain_q``),
+must close (``reg_lb_close_windows_q``), drain priority (``reg_ace_drain_q``,
+and ``reg_lb_drain_q`` from the same flop),
 ACE limits and eviction settings. It reads ``ing_reg_port_idle_s0`` (no
 transaction of the port in the ingress pipeline and no W beat owed),
 ``trk_reg_port_busy_s0`` (a live entry of the port), ``rdp_reg_port_busy_s0``
