@@ -313,7 +313,7 @@ tests has run on the revised RTL yet.
      - critical (target missed)
      - The pieces of one non-coherent burst issue together, and only the
        bursts of an ordered stream are serial. A port admits at most
-       ``NC_BURSTS_MAX`` (2) non-coherent bursts, the one held in decode
+       ``NC_BURSTS_MAX`` (2) non-coherent bursts, the one in decode
        included, a value taken from the whole chain of the apply budget.
        The allowance for a long burst counts the W beats of its extra
        pieces.

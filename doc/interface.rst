@@ -147,6 +147,7 @@ logged.
 * the W beats it is still owed for accepted bursts, plus the new burst's
   AWLEN+1, come to 16 or fewer, or it is owed nothing
 * it has a free B entry
+* it has fewer than ``NC_BURSTS_MAX`` non-coherent bursts in flight
 * no burst is held in its decode stage.
 
 Error bursts and bursts to a disabled port count toward the 16 and take a B
@@ -162,11 +163,11 @@ the full-line throughput pattern. While every entry of a port is reserved,
 
 **Non-coherent admission.** Each port has at most ``NC_BURSTS_MAX``
 non-coherent bursts in flight, and ``NC_BURSTS_MAX`` is 2. A non-coherent
-burst is in flight from its AW handshake until every one of its pieces has
-committed or been dropped. The burst in the decode stage counts, so a burst
-to a non-coherent window is held in decode while the port has
-``NC_BURSTS_MAX`` - 1 other non-coherent bursts in flight. The held burst has
-completed its AW handshake, and its W beats are taken as usual.
+burst is in flight from its AW handshake until one cycle after the last of
+its pieces has committed or been dropped. The window of a burst is known
+only after its AW handshake, so a port that has ``NC_BURSTS_MAX``
+non-coherent bursts in flight takes no AW of either kind. A burst in the
+decode stage therefore never waits for the limit.
 
 **W beats.** The beat count of every burst is AWLEN+1, taken from the AW and
 never from WLAST. W beats that arrive before their AW wait in a per-port

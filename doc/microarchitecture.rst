@@ -495,12 +495,15 @@ the ACE port.
 **Admission limit.** Each port admits at most ``NC_BURSTS_MAX``
 non-coherent bursts, counting the one in its decode stage. The port keeps a
 count of its non-coherent bursts past decode. The count rises when such a
-burst leaves decode and falls when its B entry's live count reaches zero,
-whether its pieces committed or were dropped. A non-coherent burst in decode
-leaves only while the count is below ``NC_BURSTS_MAX`` - 1. The held burst has
-already had its AW handshake, and because the decode stage holds one burst,
-``awready`` stays low while it waits. A held burst has no pieces in the
-tracker yet, and while it is held no further burst of the port is accepted.
+burst leaves decode and falls one cycle after its B entry's live count
+reaches zero, whether its pieces committed or were dropped. The decrement is
+registered to keep the retire arbiter off the ``awready`` path. The kind of a
+burst is known only after decode, so the port accepts no AW at all while the
+count is at ``NC_BURSTS_MAX``. A burst in decode thus never waits for the
+limit, and the count plus a non-coherent burst in decode never exceeds
+``NC_BURSTS_MAX``. Both bursts can sit in the tracker with their data placed,
+so the second one's WriteNoSnoop leaves about 6 cycles after the first one's
+B. The cost is that a coherent AW also waits while the count is full.
 
 The limit covers relaxed streams too, because 16 same-ID bursts are as
 serial as a strict stream. It is counted per port, which is exact and cheap,
@@ -982,8 +985,7 @@ add their W beats to its round trip.
      - 256
 
 The sum reaches the target exactly, and it is pessimistic. With
-``NC_BURSTS_MAX`` at 2 and the held burst counted, N2 is held in decode
-while N1 is in flight, and the port accepts nothing behind N2 until N1 has
+``NC_BURSTS_MAX`` at 2 the port accepts no AW behind N2 until N1 has
 retired. C can only have been accepted before the stop if it is older than
 N2 (A, N1, C, N2), and then its WriteBack runs beside the round trip of N2,
 which gives about 212 cycles. A limit of 3 would allow a third round trip
