@@ -914,10 +914,9 @@ cycles, which delays WriteBack reads by at most 4 cycles per snoop.
 
 **Apply under full write traffic.** The apply ends at the switch after the
 last drain event, and the target is 256 cycles from the ``APPLY`` write. We
-take the longest of three chains. Every term below is an estimate from the
-L2 model's 40-cycle latencies and the pipeline depths above. None has been
-measured yet. ``apply_bound_random`` prints its apply times in ``make test``,
-and the measured chains replace these figures once it runs.
+take the longest of three chains. The terms below are estimates from the
+L2 model's 40-cycle latencies and the pipeline depths above. The measured
+apply times that follow the chains come from ``make test``.
 
 Chain A is coherent traffic into a changing window, ending with the
 youngest line.
@@ -1011,3 +1010,32 @@ show how much they cost:
 * A WriteNoSnoop piece that gets a line freed by a WriteBack goes ahead of
   the remaining WriteBacks on W, which lengthens chain B by 4 cycles for
   each such piece.
+
+Measured in ``make test`` (each run prints its apply times):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - run
+     - longest apply
+     - bound checked
+   * - ``apply_bound_random``, seeds 1 to 8, 8 applies each
+     - 121 to 249 cycles
+     - 256, plus the long-burst allowance
+   * - ``apply_nc_chain_flip`` (chain C in a window flipping with 26 held
+       lines), APPLY after N2 and after C
+     - 190 and 167 cycles
+     - 256
+   * - ``full_line_waiting_write_apply``
+     - 128 cycles
+     - 256
+   * - ``full_line_waiting_write_read``, with an apply
+     - 233 cycles
+     - 256
+   * - ``nc_long_burst_apply``, 64-beat and 256-beat non-coherent bursts
+     - 137 and 314 cycles
+     - 324 and 612
+
+The longest random apply, 249 cycles, leaves 7 cycles of margin. ``make soak``
+runs ``apply_bound_random`` on seeds 1 to 100 as well.
