@@ -17,6 +17,9 @@
 `ifndef HB_AXI_ID_W
 `define HB_AXI_ID_W 4
 `endif
+`ifndef HB_WBUF_DEPTH
+`define HB_WBUF_DEPTH 16
+`endif
 
 package hb_pkg;
 
@@ -62,7 +65,7 @@ package hb_pkg;
   // can hold. They are separate limits that happen to share a value.
   localparam int unsigned OWED_BEATS_MAX = 16;  // W beats owed to accepted AWs
   localparam int unsigned AHEAD_BEATS_MAX = 16;  // placed beats waiting for data
-  localparam int unsigned WBUF_DEPTH = 16;
+  localparam int unsigned WBUF_DEPTH = `HB_WBUF_DEPTH;
   localparam int unsigned NC_PIECES_MAX = 4;  // non-coherent pieces in flight per port
 
   // A port reserves a B entry at every AW handshake. One entry per burst that

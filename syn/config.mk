@@ -17,9 +17,10 @@ export SDC_FILE = $(HB_ROOT)/syn/hb_iocb.sdc
 
 # REDUCED SIZES
 # The full size is past what the flow lays out in one run, so make pnr sets
-# HB_SIZE=reduced. The line RAM keeps its macros and every port keeps its
-# width at these sizes.
-HB_REDUCED_DEFINES := HB_NUM_LINES=4 HB_NUM_TRK=4 HB_NUM_WINDOWS=4 HB_NUM_RD_SLOTS=4
+# HB_SIZE=reduced. The line RAM keeps its macros at these sizes, and every
+# port keeps its width except the AXI IDs. The write data buffer keeps one
+# line (8 beats).
+HB_REDUCED_DEFINES := HB_NUM_LINES=4 HB_NUM_TRK=4 HB_NUM_WINDOWS=4 HB_NUM_RD_SLOTS=4 HB_AXI_ID_W=2 HB_WBUF_DEPTH=8
 ifeq ($(HB_SIZE),reduced)
 export VERILOG_DEFINES += $(addprefix -D ,$(HB_REDUCED_DEFINES))
 endif
@@ -46,8 +47,10 @@ export HOLD_SLACK_MARGIN = 0.2
 # Twelve macros (eight for the line RAM, four for the reorder buffer) sit in
 # two columns of six rows with three standard cell bands between them. Pins
 # go on the left and right edges, where no macro row reaches the core edge.
-export DIE_AREA = 0 0 1940 1940
-export CORE_AREA = 20 20 1920 1920
+# The die is sized for the layout build at about 67% utilization outside the
+# macros and their halos, which keeps the clock tree short.
+export DIE_AREA = 0 0 1800 1800
+export CORE_AREA = 20 20 1780 1780
 export MACRO_PLACEMENT_TCL = $(HB_ROOT)/syn/macro_place.tcl
 export MACRO_PLACE_HALO = 10 10
 export PDN_TCL = $(HB_ROOT)/syn/pdn.tcl
@@ -57,8 +60,15 @@ export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 # The macros block Metal1 to Metal4, and Metal5 runs only across them, so
 # TopMetal1 is opened for routing to give vertical tracks over the macro
 # columns (the clock tree otherwise detours around them). Global routing
-# showed 26% usage, so placement is not routability driven.
-export PLACE_DENSITY = 0.60
+# showed about 25% usage on a larger die, so placement is not routability
+# driven.
+export PLACE_DENSITY = 0.72
 export TNS_END_PERCENT = 100
 export MAX_ROUTING_LAYER = TopMetal1
 export GPL_ROUTABILITY_DRIVEN = 0
+
+# CLOCK TREE
+# Repair after the clock tree runs in the hook, once the port clock latency
+# has been taken from the new tree.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(HB_ROOT)/syn/cts_port_latency.tcl

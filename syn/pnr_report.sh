@@ -48,6 +48,16 @@ else
   [[ $drc -eq 0 ]] || fail "router DRC violations: $drc"
 fi
 
+# CLOCK TREE AT CTS
+# The port clock latency that repair used from the clock tree stage on
+cts_line=$(grep '^clock insertion slow ' "$logs/4_1_cts.log" 2>/dev/null | tail -1)
+if [[ $cts_line =~ ^clock\ insertion\ slow\ ([0-9.]+)\ ([0-9.]+)\ fast\ ([0-9.]+)\ ([0-9.]+)$ ]]; then
+  echo "clock insertion at CTS: slow ${BASH_REMATCH[1]} to ${BASH_REMATCH[2]} ns, fast ${BASH_REMATCH[3]} to ${BASH_REMATCH[4]} ns"
+  echo "port clock latency used: early ${BASH_REMATCH[3]} ns, late ${BASH_REMATCH[2]} ns"
+else
+  fail "clock insertion at CTS not reported"
+fi
+
 # TIMING, NETS AND UNITS
 if [[ -f $results/6_final.odb && -f $results/6_final.spef ]]; then
   sta_out=$(HB_SLOW_LIBS="$platform/lib/sg13g2_stdcell_slow_1p08V_125C.lib $sram/lib/${macro}_slow_1p08V_125C.lib" \
@@ -76,6 +86,15 @@ if [[ -f $results/6_final.odb && -f $results/6_final.spef ]]; then
     done
   done
 
+  for corner in slow fast; do
+    line=$(grep "^clock $corner " <<< "$sta_out")
+    if [[ $line =~ ^clock\ $corner\ insertion\ (-?[0-9.]+)\ (-?[0-9.]+)\ skew\ (-?[0-9.]+)$ ]]; then
+      echo "clock $corner: insertion ${BASH_REMATCH[1]} to ${BASH_REMATCH[2]} ns, worst skew ${BASH_REMATCH[3]} ns"
+    else
+      fail "clock tree at the $corner corner not reported: $line"
+    fi
+  done
+
   nets_line=$(grep '^nets ' <<< "$sta_out")
   if [[ $nets_line =~ ^nets\ ([0-9]+)\ unrouted\ ([0-9]+)$ ]]; then
     echo "signal nets: ${BASH_REMATCH[1]}, unrouted: ${BASH_REMATCH[2]}"
@@ -97,7 +116,7 @@ if [[ -f $results/6_final.odb && -f $results/6_final.spef ]]; then
   # that the parser does not know, which fails the report.
   warnings=$(grep -c '^\[WARNING' <<< "$sta_out")
   [[ $warnings -eq 0 ]] || echo "timing script warnings: $warnings (in $work/pnr_timing.log)"
-  other=$(grep -v '^slack \|^nets \|^unit \|^\[INFO\|^\[WARNING\|^$' <<< "$sta_out")
+  other=$(grep -v '^slack \|^clock \|^nets \|^unit \|^\[INFO\|^\[WARNING\|^$' <<< "$sta_out")
   [[ -z $other ]] || fail "unexpected timing script output: $(head -3 <<< "$other")"
 fi
 

@@ -11,7 +11,7 @@ foreach lib_file $::env(HB_FAST_LIBS) {
 read_db $::env(HB_ODB)
 read_sdc $::env(HB_SDC)
 read_spef $::env(HB_SPEF)
-set_propagated_clock [all_clocks]
+set_propagated_clock [get_clocks clk]
 
 # WORST SLACK
 # Each path group (clk and the asynchronous reset checks) returns its own
@@ -27,6 +27,13 @@ foreach corner {slow fast} {
       [get_full_name [get_property $path_end startpoint]] \
       [get_full_name [get_property $path_end endpoint]]]
   }
+}
+
+# CLOCK TREE
+source [file join [file dirname [info script]] clock_tree.tcl]
+foreach {corner check} {slow setup fast hold} {
+  puts [format "clock %s insertion %s %s skew %s" $corner {*}[hb_clock_insertion $corner] \
+    [hb_clock_skew $check $corner]]
 }
 
 # ROUTED NETS
