@@ -1,4 +1,4 @@
-# Clock insertion delay and skew of the bridge's own tree at one corner.
+# Clock insertion delay of the bridge's own tree at one corner.
 
 # Smallest and largest insertion delay to any clock sink, rising edge
 proc hb_clock_insertion {corner} {
@@ -11,19 +11,4 @@ proc hb_clock_insertion {corner} {
     }
   }
   error "no clock latency reported at the $corner corner"
-}
-
-# Worst skew between a launching and a capturing sink of clk
-proc hb_clock_skew {check corner} {
-  sta::redirect_string_begin
-  report_clock_skew -$check -scenes $corner -digits 3
-  set text [sta::redirect_string_end]
-  set clock {}
-  foreach line [split $text "\n"] {
-    regexp {^Clock (\S+)$} $line -> clock
-    if {$clock == "clk" && [regexp "^\\s*(-?\[0-9\]+\\.\[0-9\]+) $check skew\$" $line -> skew]} {
-      return $skew
-    }
-  }
-  error "no $check skew reported at the $corner corner"
 }

@@ -13,7 +13,6 @@ estimate_parasitics -placement
 set insertion_slow [hb_clock_insertion slow]
 set insertion_fast [hb_clock_insertion fast]
 puts [format "clock insertion slow %s %s fast %s %s" {*}$insertion_slow {*}$insertion_fast]
-puts [format "clock skew setup slow %s hold fast %s" [hb_clock_skew setup slow] [hb_clock_skew hold fast]]
 
 # PORT CLOCK
 set_clock_latency -source -early [lindex $insertion_fast 0] [get_clocks clk_port]

@@ -89,7 +89,7 @@ if [[ -f $results/6_final.odb && -f $results/6_final.spef ]]; then
   for corner in slow fast; do
     line=$(grep "^clock $corner " <<< "$sta_out")
     if [[ $line =~ ^clock\ $corner\ insertion\ (-?[0-9.]+)\ (-?[0-9.]+)\ skew\ (-?[0-9.]+)$ ]]; then
-      echo "clock $corner: insertion ${BASH_REMATCH[1]} to ${BASH_REMATCH[2]} ns, worst skew ${BASH_REMATCH[3]} ns"
+      echo "clock $corner: insertion ${BASH_REMATCH[1]} to ${BASH_REMATCH[2]} ns, skew ${BASH_REMATCH[3]} ns"
     else
       fail "clock tree at the $corner corner not reported: $line"
     fi

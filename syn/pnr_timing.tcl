@@ -30,10 +30,11 @@ foreach corner {slow fast} {
 }
 
 # CLOCK TREE
+# Skew is the spread between the smallest and largest insertion delay.
 source [file join [file dirname [info script]] clock_tree.tcl]
-foreach {corner check} {slow setup fast hold} {
-  puts [format "clock %s insertion %s %s skew %s" $corner {*}[hb_clock_insertion $corner] \
-    [hb_clock_skew $check $corner]]
+foreach corner {slow fast} {
+  lassign [hb_clock_insertion $corner] early late
+  puts [format "clock %s insertion %s %s skew %.3f" $corner $early $late [expr {$late - $early}]]
 }
 
 # ROUTED NETS
