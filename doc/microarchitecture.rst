@@ -95,6 +95,17 @@ read port reads in that cycle, and fills are never written to a line that is
 being read out, because a line being written back or copied for a snoop
 takes no fill.
 
+**Port timing.** The AXI, ACE and APB peers are flops on the same balanced
+clock tree as the bridge. The SDC therefore times every data port against a
+virtual clock (``clk_port``) of the same period. Its early source latency is
+the bridge's smallest insertion delay at the fast corner and its late source
+latency the largest at the slow corner, so every port check takes the
+pessimistic edge at both corners. OpenSTA keeps one early and one late figure
+for all corners, which is why the two corners are combined this way. The
+layout flow takes both figures from its own tree after clock tree synthesis
+and before any repair, and the SDC carries the figures of the last layout.
+The maximum port delay is 30% of the period and the minimum is 0.
+
 Device ingress
 --------------
 
