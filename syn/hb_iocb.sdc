@@ -12,11 +12,12 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # one pair serves both corners. The early figure is the fast corner's
 # smallest and the late figure the slow corner's largest, which keeps every
 # port check pessimistic at both corners.
-# Figures from the clock tree report (stage 4_1_cts) of the previous layout
-# at the reduced sizes. The layout flow replaces them after its clock tree
-# stage with the figures of the tree it has just built.
-set port_latency_early 1.88
-set port_latency_late 2.78
+# Figures from the clock insertion line of the clock tree stage log
+# (4_1_cts) of make pnr at the reduced sizes, placement parasitics. The
+# layout flow replaces them after its clock tree stage with the figures of
+# the tree it has just built.
+set port_latency_early 0.903
+set port_latency_late 2.086
 create_clock -name clk_port -period $clk_period
 set_clock_latency -source -early $port_latency_early [get_clocks clk_port]
 set_clock_latency -source -late $port_latency_late [get_clocks clk_port]
