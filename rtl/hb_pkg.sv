@@ -17,6 +17,9 @@
 `ifndef HB_AXI_ID_W
 `define HB_AXI_ID_W 4
 `endif
+`ifndef HB_WBUF_DEPTH
+`define HB_WBUF_DEPTH 16
+`endif
 
 package hb_pkg;
 
@@ -62,13 +65,13 @@ package hb_pkg;
   // can hold. They are separate limits that happen to share a value.
   localparam int unsigned OWED_BEATS_MAX = 16;  // W beats owed to accepted AWs
   localparam int unsigned AHEAD_BEATS_MAX = 16;  // placed beats waiting for data
-  localparam int unsigned WBUF_DEPTH = 16;
+  localparam int unsigned WBUF_DEPTH = `HB_WBUF_DEPTH;
 
   // The bursts of one ordered non-coherent stream go out one WriteNoSnoop
   // round trip at a time, so an apply waits for every non-coherent burst of
   // an affected port in turn. Two round trips fit the apply budget beside the
-  // coherent chain. The burst held in decode counts, because a quiesce does
-  // not stop it.
+  // coherent chain. A burst in decode counts, because a quiesce does not
+  // stop it.
   localparam int unsigned NC_BURSTS_MAX = 2;  // non-coherent bursts per port, decode to retire
 
   // A port reserves a B entry at every AW handshake. While its bursts finish
