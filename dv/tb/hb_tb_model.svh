@@ -74,6 +74,10 @@ class hb_tb_piece;
     return mask;
   endfunction
 
+  function bit data_complete();
+    return write.data.size() >= first_beat + beats;
+  endfunction
+
   // A piece with no strobe writes nothing, so whether it goes out is not seen
   function bit empty();
     bit [7:0] value[64];
@@ -211,6 +215,9 @@ class hb_tb_ref_model;
       bit [7:0] piece_value[64];
       bit same;
       if (live_only && (piece.write.responded || dropped_behind(piece.write))) continue;
+      // A piece still missing beats shows only part of its strobes, or none,
+      // and would match the WriteNoSnoop of another piece.
+      if (!piece.data_complete()) continue;
       if (piece.written(piece_value) != mask) continue;
       same = 1;
       for (int offset = 0; offset < 64; offset++)
