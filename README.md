@@ -119,7 +119,7 @@ Every item below is a gap that the tests, the checks or a review found and that 
 | # | issue | reason and state |
 |---|---|---|
 | 1 | Two `make soak` seeds of `apply_bound_random` (70 and 83) each have one apply of 265 cycles against 256. | In both, a coherent window flips to non-coherent with no WriteNoSnoop in flight. The drain's window close sends a newly owned line to closing while a younger coherent write that overlaps it waits to be placed, so the line is written back and requested again (about 100 to 116 cycles from its first fill to its second). The head of port 0 was also held 35 to 49 cycles behind a full line written back under a waiting write that began to wait in the cycle of the line's last commit. Keeping a window-closed line for a waiting coherent write brought both to 215 and 163 cycles in an experiment not kept here, but it changes the rule that a drain close is never held back. |
-| 2 | The layout (`make pnr`) has no routed result. This attempt, with the ports timed against the insertion delay: clock tree spread 0.52 ns (slow) and 0.48 ns (fast) on placement parasitics, setup +0.19 ns and hold +0.20 ns after repair, global routing with no overflow. After antenna repair on global-route parasitics, setup is -0.67 ns (slow corner, `ing_lb_word_q` to `line_all_strb_q`) and hold -0.49 ns (slow corner, an R data input of the read path's slot RAM macro, whose hold time is 0.86 ns). | Detailed routing ran at about 10% of its first pass in 15 minutes on a loaded machine and was stopped with the session, so there is no DRC count and no routed slack. The run was made on the tree before the B entry change. OpenSTA keeps one early and one late source latency for a clock, so the SDC takes the fast corner's smallest and the slow corner's largest insertion delay for both corners. |
+| 2 | The layout (`make pnr`) has no routed result. This attempt, with the ports timed against the insertion delay: clock tree spread 0.52 ns (slow) and 0.48 ns (fast) on placement parasitics, setup +0.19 ns and hold +0.20 ns after repair, global routing with no overflow. After antenna repair on global-route parasitics, setup is -0.67 ns (slow corner, `ing_lb_word_q` to `line_all_strb_q`) and hold -0.49 ns (slow corner, an R data input of the read path's slot RAM macro, whose hold time is 0.86 ns). | Detailed routing ran at about 10% of its first pass in 15 minutes on a loaded machine and was stopped before it finished, so there is no DRC count and no routed slack. The run was made on the tree before the B entry change. OpenSTA keeps one early and one late source latency for a clock, so the SDC takes the fast corner's smallest and the slow corner's largest insertion delay for both corners. |
 | 3 | The gate-level checks have not run on this tree. | There is no routed netlist (item 2), and the synthesized netlist of the layout build was not simulated this time. |
 | 4 | The layout build is 60,417 cells, above the 40,000 the flow lays out comfortably. | The ingress is 22,142 cells at the reduced sizes, mostly four window decoders (about 1,979 cells each) and two W buffers (about 1,670 cells each) that the size defines do not shrink further. |
 | 5 | One test-plan cover point, `evict_alloc_c`, is not reached (`make coverage`). | It is argued unreachable by legal stimulus: an apply changes a window's enable, range or coherent bit only once no line of that window is held and the affected ports are idle, which `hb_apply_close` proves for the apply sequencer. The other steps of the argument are not proved. Listed in `dv/tests/cases/known_failures.list`. |
