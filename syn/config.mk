@@ -72,3 +72,7 @@ export GPL_ROUTABILITY_DRIVEN = 0
 # has been taken from the new tree.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(HB_ROOT)/syn/cts_port_latency.tcl
+
+# GLOBAL ROUTING
+# Setup and hold are repaired once more after the antenna repair.
+export POST_GLOBAL_ROUTE_TCL = $(HB_ROOT)/syn/grt_repair.tcl
