@@ -252,7 +252,8 @@ may or may not hold the line. A line closes when:
 * fewer lines than ``EVICT.LOW_WATER`` are free, closing or evicting
 * a read waits on it
 * a non-coherent write to the same address waits for it
-* an apply closes its window.
+* an apply closes its window, and no coherent write waiting to be placed
+  hits the line (see Reconfiguration).
 
 A closed line takes no new write and is never held back for a waiting one.
 The waiting write is placed after the line's WriteBack or Evict has had its
@@ -885,7 +886,12 @@ Counting the first access cycle of that write as cycle 0, so that
    every held line of a window whose enable, range or coherent bit changes is
    written back (WriteBack or Evict with its B). Those lines close once no
    affected port holds an AW or AR in the ingress or owes a W beat, or after
-   64 drain cycles, whichever comes first. From cycle 3 until the switch or
+   64 drain cycles, whichever comes first. A line that a coherent write
+   waiting to be placed hits (its bytes overlap a write that has not yet
+   committed) is not closed by the drain until that write has been placed.
+   The drain waits for that write in any case, and closing the line first
+   would cost a WriteBack and a second ownership request. Any other close
+   reason still closes the line at once. From cycle 3 until the switch or
    the abort, a waiting WriteNoSnoop is issued on AW ahead of any WriteBack
    or Evict that has not yet been issued, and W bursts keep AW order.
 4. When the drain has been complete for two cycles in a row, the active copy

@@ -453,7 +453,8 @@ the release and holds nothing. Any other owned line closes when:
   ``EVICT.LOW_WATER``, one line per cycle,
 * a non-coherent piece of the same address waits for it,
 * a read waits on it,
-* a drain closes its window.
+* a drain closes its window and no coherent piece waiting in allocation hits
+  it.
 
 A closed line takes no new piece, and its write request is queued when its
 last live write has committed or dropped. The WriteBack is always a full
@@ -483,6 +484,20 @@ the WriteBack, and the piece waits for the line, so a hold-back there would
 never end. The close reasons are checked in the retire cycle, and a close
 that arrives while a line is held back queues its WriteBack at once when
 nothing is live in it.
+
+**Drain close of a line a piece waits on.** The drain's close of a changing
+window is masked per line by the same hold mask, so a line that a waiting
+coherent piece hits stays open and takes the piece once the overlapping
+write has committed. Without this, a line newly owned late in a drain was
+closed under a younger write of its own stream, written back and requested
+again, which cost 100 to 116 cycles and took two ``apply_bound_random``
+seeds of ``make soak`` to 265 cycles. The deferral cannot deadlock. The
+line's window lists the piece's port, so that port is affected and quiesced,
+and the drain waits for the piece whether the line closes or not. The piece
+waits only for the line's uncommitted bytes and a tracker entry, neither of
+which waits on the drain, and a quiesced port offers a bounded number of
+pieces. A read, low water, idle expiry or a waiting non-coherent piece
+still closes the line at once.
 
 Non-coherent writes
 -------------------

@@ -119,11 +119,15 @@ module hb_lb_evict
   end
 
   // CLOSE REQUESTS
+  // A drain leaves a line open while a waiting coherent piece hits it. The
+  // piece comes from a port that the drain waits for anyway, and it waits
+  // only for the line's uncommitted bytes, so the deferral ends once it has
+  // merged. Closing first would cost a WriteBack and a second ownership.
   always_comb begin
     for (int unsigned l = 0; l < NUM_LINES; l++) begin
       evict_line_close_s0[l] = closable_s0[l] && (idle_hit_s0[l] || low_water_pick_s0[l]
           || alloc_evict_close_s0[l] || line_all_rd_close_q[l]
-          || reg_lb_close_windows_q[line_all_tag_q[l].window]);
+          || (reg_lb_close_windows_q[line_all_tag_q[l].window] && !alloc_evict_hold_s0[l]));
     end
   end
 

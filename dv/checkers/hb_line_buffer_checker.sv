@@ -310,8 +310,7 @@ module hb_line_buffer_checker
 
   for (genvar l = 0; l < NUM_LINES; l++) begin : g_hold
     assign held_open_s0[l] = (line_all_state_q[l] == LINE_OWNED) && hold_s0[l]
-        && (line_all_span_q[l] == '0) && !line_all_rd_close_q[l]
-        && !reg_lb_close_windows_q[line_all_tag_q[l].window];
+        && (line_all_span_q[l] == '0) && !line_all_rd_close_q[l];
 
     // A held line leaves OWNED only through CLOSING, which takes a close reason
     held_line_not_written_back_a :
@@ -321,13 +320,24 @@ module hb_line_buffer_checker
     closed_line_not_held_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         ((line_all_state_q[l] == LINE_OWNED) && hold_s0[l] && (line_all_span_q[l] == '0)
-            && (line_all_rd_close_q[l] || reg_lb_close_windows_q[line_all_tag_q[l].window])
-            && !line_snoop_steal_s0[l])
+            && line_all_rd_close_q[l] && !line_snoop_steal_s0[l])
         |=> (line_all_state_q[l] == LINE_CLOSING));
   end
 
   held_open_line_c :
   cover property (@(posedge clk) disable iff (!rst_n) held_open_s0 != '0);
+
+  // A drain leaving a line open for a waiting piece
+  logic [NUM_LINES-1:0] drain_deferred_s0;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NUM_LINES; l++) begin
+      drain_deferred_s0[l] = held_open_s0[l] && reg_lb_close_windows_q[line_all_tag_q[l].window];
+    end
+  end
+
+  drain_deferred_line_c :
+  cover property (@(posedge clk) disable iff (!rst_n) drain_deferred_s0 != '0);
 
   // COVERAGE OF THE MAIN PATHS
   make_unique_issued_c :
