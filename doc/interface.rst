@@ -184,7 +184,10 @@ beat after beat AWLEN+1.
 
 **Commit order.** A piece commits only after all pieces of the older bursts
 of its stream have committed. The order in which the pieces of one burst
-commit is free, and bursts of different streams commit in any order.
+commit is free, and bursts of different streams commit in any order. The
+bridge commits the coherent pieces of one burst in address order, so a
+coherent piece also waits for the pieces of its burst placed before it,
+while the non-coherent pieces of one burst never wait for each other.
 
 **B responses.**
 
@@ -209,9 +212,10 @@ commit is free, and bursts of different streams commit in any order.
 gets an error response, which drops all live pieces in that line, or when
 its own WriteNoSnoop gets an error response. A dropped piece never becomes
 visible. The pieces of younger bursts ordered behind it are dropped too,
-directly or through other dropped pieces. The other pieces of its own burst
-are not ordered behind it. Those that committed stay visible, and whether
-one that has not yet committed commits or is dropped is free. The burst
+directly or through other dropped pieces. Pieces of its own burst that
+committed stay visible, and whether one that has not yet committed commits
+or is dropped is free (the bridge drops the coherent pieces placed after it
+and lets the non-coherent ones go on). The burst
 answers SLVERR, and the drop sets ``IRQ_STATUS.DROP``.
 
 **Sticky drop.** Every dropped piece also marks its stream on its port. A
@@ -241,18 +245,19 @@ stream order.
 released with Evict when it is clean and nothing was written, once it is
 closed and its last live write has committed or been dropped. A line whose
 64 bytes have all been written and committed requests its WriteBack at
-once, with one exception. If a coherent write to that line is waiting to be
-placed when the line's last write commits (its bytes overlapped a write that
-had not yet committed) and the line is not closed, the write is placed in the
-line after the commit, and the line is not written back or requested again
-in between. A write that first reaches placement in the cycle of that commit
+once, with one exception. If a coherent write that a port offers for
+placement hits that line when the line's last write commits (typically its
+bytes overlapped a write that had not yet committed) and the line is not
+closed, the write is placed in the line after the commit, and the line is
+not written back or requested again in between. Only the one piece each
+port offers at a time holds a line this way. A write that first reaches placement in the cycle of that commit
 may or may not hold the line. A line closes when:
 
 * it has had no placement and no commit for ``EVICT.IDLE_CYCLES`` cycles
 * fewer lines than ``EVICT.LOW_WATER`` are free, closing or evicting
 * a read waits on it
 * a non-coherent write to the same address waits for it
-* an apply closes its window, and no coherent write waiting to be placed
+* an apply closes its window, and no coherent write offered for placement
   hits the line (see Reconfiguration).
 
 A closed line takes no new write and is never held back for a waiting one.
@@ -571,9 +576,10 @@ R, RACK and WACK
   transactions' last beats were received, at the earliest two cycles after
   the handshake of the last beat. An R beat with an unknown ID gets no RACK.
 * RACK for a ReadUnique or MakeUnique waits while any piece of the line that
-  was ready (not dropped, the older bursts of its stream committed, data
-  complete) in the first cycle the line read as owned has
-  not yet committed. Later RACKs queue behind it. An ownership request
+  was ready (not dropped, data complete, and every piece it waits for under
+  the commit order committed, which for a coherent piece includes the pieces
+  of its burst placed before it) in the first cycle the line read as owned
+  has not yet committed. Later RACKs queue behind it. An ownership request
   answered with an error does not wait.
 * ``RACK_BOUND`` is 48 cycles. The RACK of a ReadUnique or MakeUnique is
   issued at most ``RACK_BOUND`` cycles after the handshake of its last R
@@ -887,13 +893,14 @@ Counting the first access cycle of that write as cycle 0, so that
    written back (WriteBack or Evict with its B). Those lines close once no
    affected port holds an AW or AR in the ingress or owes a W beat, or after
    64 drain cycles, whichever comes first. A line that a coherent write
-   waiting to be placed hits (its bytes overlap a write that has not yet
-   committed) is not closed by the drain until that write has been placed.
+   offered for placement hits (for example because its bytes overlap a write
+   that has not yet committed) is not closed by the drain until that write
+   has been placed.
    The drain waits for that write in any case, and closing the line first
    would cost a WriteBack and a second ownership request. Any other close
    reason still closes the line at once. From cycle 3 until the switch or
    the abort, a waiting WriteNoSnoop is issued on AW ahead of any WriteBack
-   or Evict that has not yet been issued, and W bursts keep AW order.
+   or Evict that has not yet been chosen for AW, and W bursts keep AW order.
 4. When the drain has been complete for two cycles in a row, the active copy
    takes the shadow copy and ``EPOCH`` increments in one cycle. The affected
    ports take AW and AR again from the cycle after that.
@@ -985,7 +992,9 @@ resource. Where it says the order is free, a test must accept either order.
        memory is free.
    * - WriteNoSnoop against a WriteBack or Evict, both waiting for AW
      - During an apply, from cycle 3 until the switch, the WriteNoSnoop goes
-       first. Otherwise their order is free.
+       first, except that one WriteBack or Evict already chosen for AW and
+       the W beats of up to four WriteBacks already issued go ahead of it.
+       Otherwise their order is free.
    * - Two non-coherent writes to one address from unordered streams
      - Each takes its own line buffer, and their order at memory is free.
    * - Coherent write against a held non-coherent line of the same address,

@@ -156,7 +156,7 @@ other port keeps running.
 **B queue.** Each port keeps ``BQ_DEPTH`` B entries as a ring in AW
 acceptance order. The depth, ``NUM_TRK`` + 8, gives one entry to every burst
 that can hold a tracker entry, and 8 more to the decode stage, the
-four-entry burst FIFO, the B output register and bursts that have finished
+four-entry burst FIFO, the W consumer, the B being presented and bursts that have finished
 behind an older one. With fewer, the queue would stop AW on the throughput
 pattern while ``bready`` is high. The tail entry is reserved at the AW
 handshake, and a count of reserved entries against ``BQ_DEPTH`` feeds
@@ -175,9 +175,9 @@ An error burst has no pieces. Its entry holds the decode response and is
 complete when the W path has consumed its last beat.
 
 Only the head entry can leave, and it is eligible once its count is zero
-(for an error burst, once its beats are consumed). It then loads the B
-output register with OKAY, SLVERR when the error flag is set, or the decode
-response. The entry is freed at the B handshake. Because Bs leave in AW
+(for an error burst, once its beats are consumed). The B is then driven
+from the head entry itself, with OKAY, SLVERR when the error flag is set, or
+the decode response. The entry is freed at the B handshake. Because Bs leave in AW
 order, a burst of one ID can wait for an older burst of another ID, which
 the device sees only as a later B. Nothing upstream of the queue ever waits
 for it, so ``bready`` held low stops AW acceptance once the entries run out
@@ -468,22 +468,22 @@ the read found it, and goes to closing when it becomes owned. Closing it only
 once all its writes had committed would let rotating merges keep the read
 waiting forever.
 
-**Hold-back of a full line.** The allocation stage registers a per-line mask
-of lines that a coherent piece offered by either port hits and waits on,
-because its span overlaps uncommitted bytes. A full line whose last live
-write retires while its bit is set, and which has none of the close reasons
-above, stays owned instead of queuing its WriteBack. The waiting piece merges
-after the commit, and the full-line check runs again when the line's last
-live write next retires. Writing the line back and taking it again would
-cost a WriteBack and an ownership round trip, about 90 cycles, which an
-apply cannot afford. A piece that first waits in the retire cycle is not yet
-in the mask, so the line may be written back under it.
+**Hold-back of a full line.** The allocation stage forms a per-line mask of
+lines that the coherent piece offered by either port hits, in the same cycle
+from the offered pieces and the line tags. A piece that hits a line without
+placing waits because its span overlaps uncommitted bytes or because no
+tracker entry is free. A full owned line with nothing live in it asks for
+its WriteBack in every cycle in which its bit is clear, until the request
+is queued. While the bit is set and the line has none of the close reasons
+above, it stays owned, and the waiting piece merges once it can. Writing
+the line back and taking it again would cost a WriteBack and an ownership
+round trip, about 90 cycles, which an apply cannot afford. A piece offered
+only after the request was queued is too late and waits for the WriteBack.
 
 A closed line is never held back. A read or drain that closed it waits for
 the WriteBack, and the piece waits for the line, so a hold-back there would
-never end. The close reasons are checked in the retire cycle, and a close
-that arrives while a line is held back queues its WriteBack at once when
-nothing is live in it.
+never end. A close that arrives while a line is held back queues its
+WriteBack as soon as nothing is live in it.
 
 **Drain close of a line a piece waits on.** The drain's close of a changing
 window is masked per line by the same hold mask, so a line that a waiting

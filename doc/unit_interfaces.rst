@@ -120,7 +120,7 @@ A non-coherent burst counts against the admission limit of its port from the
 cycle it leaves decode until its last live piece retires. The burst held in
 decode counts as well, so a port accepts no AW while ``NC_BURSTS_MAX`` (2)
 non-coherent bursts are counted, and the decode stage never holds a
-non-coherent burst back. The count drops one cycle after the retire.
+non-coherent burst back. The count drops two cycles after the retire.
 
 Tracker to line buffer: per-line status
 ---------------------------------------

@@ -1,11 +1,10 @@
 # Timing repair after the antenna repair of global routing.
 
 # The flow repairs setup and hold before it repairs antennas, and the jumpers
-# and diodes that the antenna repair adds move both (a layout of this build
-# went from 0 setup and +0.20 ns hold slack to -0.67 ns and -0.49 ns at the
-# slow corner). The repair is run once more here on the routed parasitics,
-# the new cells are routed incrementally, and antennas are checked again; the
-# detailed router repairs any antenna left by the new cells.
+# and diodes that the antenna repair adds move both. The repair is run once
+# more here on the global-route parasitics, the new cells are routed
+# incrementally, and antennas are checked again. The detailed router repairs
+# any antenna left by the new cells.
 
 # REPAIR
 estimate_parasitics -global_routing

@@ -7,11 +7,12 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Every AXI, ACE and APB peer is a flop on the same balanced tree as the
 # bridge, so the ports are timed against a virtual clock whose source latency
 # is the bridge's own smallest (early) and largest (late) insertion delay, and
-# every check takes its pessimistic edge. OpenSTA keeps source latency by
-# early and late only (a -min or -max figure is read as early or late), so
-# one pair serves both corners. The early figure is the fast corner's
-# smallest and the late figure the slow corner's largest, which keeps every
-# port check pessimistic at both corners.
+# every check takes its pessimistic edge. An SDC read by the flow has no
+# per-corner latency, and a -min or -max pair would select the analysis
+# rather than the corner, which leaves slow-corner output hold optimistic.
+# One pair therefore serves both corners and both analyses. The early figure
+# is the fast corner's smallest and the late figure the slow corner's
+# largest, which keeps every port check pessimistic at both corners.
 # Figures from the clock insertion line of the clock tree stage log
 # (4_1_cts) of make pnr at the reduced sizes, placement parasitics. The
 # layout flow replaces them after its clock tree stage with the figures of

@@ -8,6 +8,20 @@ read_verilog $::env(HB_NETLIST)
 link_design hb_iocb
 read_sdc $::env(HB_SDC)
 
+# CLOCK INSERTION
+# The netlist's clock is ideal while the ports are timed against the tree's
+# insertion delay in the SDC. The bridge's clock is set to the late figure
+# here, which times outputs and internal paths, and to the early figure for
+# a separate check of the input paths below.
+set sdc_file [open $::env(HB_SDC)]
+set sdc_text [read $sdc_file]
+close $sdc_file
+if {![regexp {set port_latency_early ([0-9.]+)} $sdc_text -> latency_early]
+    || ![regexp {set port_latency_late ([0-9.]+)} $sdc_text -> latency_late]} {
+  error "port clock latency not found in the SDC"
+}
+set_clock_latency $latency_late [get_clocks clk]
+
 # DATA ENDPOINTS
 # The reset tree is not buffered before placement, so one flop drives every
 # reset pin and its delay says nothing yet. Recovery checks and paths that
@@ -116,3 +130,13 @@ foreach family_end $family_ends {
   report_checks -path_delay max -through [lindex $family_end 0] \
     -to [lindex $family_end 1] -fields {fanout} -digits 3
 }
+
+# INPUT PATHS WITH THE EARLY CLOCK
+set_clock_latency $latency_early [get_clocks clk]
+set input_end [lindex [find_timing_paths -path_delay max -from [all_inputs] -to $data_pins] 0]
+if {$input_end == {}} {
+  error "no input path found"
+}
+puts [format "input paths with the clock at %s ns: worst slack %.3f" $latency_early \
+  [get_property $input_end slack]]
+report_checks -path_delay max -from [all_inputs] -to $data_pins -fields {fanout} -digits 3
