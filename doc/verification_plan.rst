@@ -703,6 +703,29 @@ each access waited.
        cycles of the read's AR (about 160 cycles of interconnect latency in
        the chain), the apply switches within 256 cycles, memory
      - passes
+   * - ``apply_drain_waiting_write``
+     - seeds 1 and 2. Port 0 holds four partly written lines of window 0
+       (port 0 only, idle counter off) and streams lines into it ending with
+       a write F of line L and a younger write P of the same bytes. Whole
+       lines in a strict window, then partial lines on one ID in a relaxed
+       window. The first ownership request of L takes 80 cycles more than
+       usual, so F commits after drain cycle 64. The APPLY write (window 0
+       to non-coherent) follows P's AW while port 1 streams whole lines
+       into window 1. Apply within 256 cycles, L taken and written back
+       once with F's bytes under P's, both B OKAY, port 1 keeps taking AWs
+       in the apply, memory
+     - passes
+   * - ``apply_drain_waiting_write_read``
+     - seeds 1 and 2. As above with window 0 on both ports, and a port 1
+       read of L taken after P's AW and before the APPLY write. The read
+       closes L at once: L is taken and written back twice, the first
+       WriteBack holds F without P and the second F then P, the read and
+       both B within 520 cycles of the read's AR, the read data against
+       the read model and the apply switches. With the usual ownership
+       latency the apply is within 256 cycles. With the slowed first
+       request, which is outside the target's conditions, its time is only
+       reported
+     - passes
    * - ``nc_long_burst_apply``
      - 64-beat and 256-beat non-coherent bursts accepted just before an
        apply under whole-line traffic on both ports. Bound 256 cycles plus

@@ -214,5 +214,6 @@ package hb_tb_pkg;
   `include "hb_tb_tests_hunt.svh"
   `include "hb_tb_tests_ncorder.svh"
   `include "hb_tb_tests_isolation.svh"
+  `include "hb_tb_tests_drain.svh"
 
 endpackage
