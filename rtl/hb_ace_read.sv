@@ -353,7 +353,6 @@ module hb_ace_read
   ) u_rack_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (1'b0),
       .in_valid (rack_push_s0),
       .in_ready (acr_rack_room_s0),
       .in_data  (rack_in_s0),

@@ -200,7 +200,6 @@ module hb_ace_write
   ) u_job_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (1'b0),
       .in_valid (aw_issue_s0 && wr_has_data_s0),
       .in_ready (job_room_s0),
       .in_data  (job_in_s0),
@@ -269,7 +268,6 @@ module hb_ace_write
   ) u_wbuf (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (1'b0),
       .in_valid (lb_ace_ram_data_valid_s1),
       .in_ready (acw_wbuf_room_s1),
       .in_data  (wbuf_in_s1),

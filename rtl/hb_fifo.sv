@@ -7,7 +7,6 @@ module hb_fifo #(
 ) (
     input  logic             clk,
     input  logic             rst_n,
-    input  logic             flush,      // drop every entry this cycle
     input  logic             in_valid,
     output logic             in_ready,
     input  logic [WIDTH-1:0] in_data,
@@ -36,10 +35,6 @@ module hb_fifo #(
   // POINTERS AND COUNT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_ptr_q <= '0;
-      wr_ptr_q <= '0;
-      count_q  <= '0;
-    end else if (flush) begin
       rd_ptr_q <= '0;
       wr_ptr_q <= '0;
       count_q  <= '0;

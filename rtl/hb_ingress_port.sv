@@ -159,7 +159,6 @@ module hb_ingress_port
   ) u_pg_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (1'b0),
       .in_valid (aw_pg_push_s0),
       .in_ready (pg_aw_room_s0),
       .in_data  (aw_all_burst_s0),
@@ -175,7 +174,6 @@ module hb_ingress_port
   ) u_wc_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (1'b0),
       .in_valid (aw_wc_push_s0),
       .in_ready (wc_aw_room_s0),
       .in_data  (aw_all_burst_s0),
@@ -209,7 +207,6 @@ module hb_ingress_port
   ) u_place_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (1'b0),
       .in_valid (pq_push_s0),
       .in_ready (pq_in_ready_s0),
       .in_data  (lb_ing_place_s0),

@@ -117,7 +117,6 @@ module hb_ingress_wpath
   ) u_wbuf (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (1'b0),
       .in_valid (wbuf_push_s0),
       .in_ready (wbuf_in_ready_s0),
       .in_data  (wbuf_in_s0),

@@ -6,7 +6,6 @@ module hb_fifo_checker #(
 ) (
     input logic             clk,
     input logic             rst_n,
-    input logic             flush,
     input logic             in_valid,
     input logic             in_ready,
     input logic             out_valid,
@@ -20,7 +19,7 @@ module hb_fifo_checker #(
 
   output_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (out_valid && !out_ready && !flush) |=> (out_valid && $stable(
+      (out_valid && !out_ready) |=> (out_valid && $stable(
       out_data
   )));
 
@@ -35,7 +34,6 @@ bind hb_fifo hb_fifo_checker #(
 ) u_hb_fifo_checker (
     .clk      (clk),
     .rst_n    (rst_n),
-    .flush    (flush),
     .in_valid (in_valid),
     .in_ready (in_ready),
     .out_valid(out_valid),
