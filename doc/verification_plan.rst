@@ -1342,8 +1342,29 @@ engine, register unit and snoop responder, 16 of them in control logic, and
 four more in the read path drawn after it landed. Three snoop rows (m27,
 m29, m30) left the table when the snoop lookup moved to the cycle after the
 AC handshake and their lines were rewritten, and three snoop rows (m35 to
-m37) were drawn after that, so the table has 34 rows. Each row gives the old
-text, the new text and the tests that must catch it.
+m37) were drawn after that. Two data rows (m04 in the ingress, m22 in the ACE
+engine) left the table with the FIFO flush input whose tie-off they changed.
+Their replacements m38 and m39 were drawn with seed 11 from the files of the
+unit's file list, with the tests and seed of the row they replace:
+
+.. code-block:: sh
+
+   scripts/mutants.py draw dv/mutants/mutants.tsv 11 \
+     ingress:1:tb:random_mix+strict_stream+relaxed_stream+\
+   full_and_partial_lines+err_wlast+err_decode+err_burst+stalled_long_burst+\
+   reset_under_traffic+first_cycle_after_reset+throughput+narrow_stray_strobes:1:\
+   rtl/hb_ingress_pkg.sv:rtl/hb_ingress_decode.sv:rtl/hb_ingress_aw.sv:\
+   rtl/hb_ingress_piece.sv:rtl/hb_ingress_wpath.sv:rtl/hb_ingress_bq.sv:\
+   rtl/hb_ingress_ar.sv:rtl/hb_ingress_port.sv:rtl/hb_ingress.sv \
+     ace_master:1:tb:random_mix+throughput+err_own_resp+err_wns_resp+\
+   drop_flag_waiting+write_combining+make_unique_lone_full_line+\
+   unknown_id_responses+rlast_wrong+write_resp_error_logged:1:\
+   rtl/hb_ace_read.sv:rtl/hb_ace_write.sv:rtl/hb_ace_master.sv
+
+A draw of one row takes a control line, so both replacements are control
+rows and 19 of the 30 rows of the first six units are now in control logic.
+The table has 34 rows. Each row gives the old text, the new text and the
+tests that must catch it.
 ``make mutants`` applies each fault to a copy and runs those tests. A
 survivor gets a new test or is proved equivalent with eqy, and at most two
 are waived with a reason in the table's last column.

@@ -127,7 +127,7 @@ Every item below is a gap that the tests, the checks or a review found and that 
 | 7 | `system_random` and `reconfig_random` see applies of up to 2,041 and 167 cycles. | Both run with backpressure on the ACE channels, outside the conditions of the 256-cycle target, and report their longest apply. |
 | 8 | The error log record is checked against a window, not a cycle. | A device request error may reach the log anywhere from its AW or AR handshake to its B or first R beat, as the specification states, and a dropped write accepted before its stream's mark was sure to be set may log code 13 for none to all of its pieces, so `system_random` checks `ERR_COUNT` against a range there. |
 | 9 | Two proofs are bounded: `hb_ingress_trk` at depth 16 and `hb_tracker` at full size at depth 10. | The ingress properties count bursts and beats across several queues, and an inductive proof needs per-ID counts over every queue that are not written yet (abc pdr proved none of the six in 17 minutes). A cover run shows each of its checks is reached within depth 16. The tracker is proved unbounded at 4 entries. |
-| 10 | The planted-bug table has 34 rows: 31 of the first 34 and 3 drawn later. | Three rows left the table because the registered snoop lookup removed their lines, and three snoop rows were drawn to replace them. Two rows are waived as equivalent with their reasons (m16, m33). |
+| 10 | The planted-bug table has 34 rows: 29 of the first 34 and 5 drawn later. | Three snoop rows left the table because the registered snoop lookup removed their lines, and two rows (m04, m22) left with the FIFO flush input. Five rows were drawn to replace them in the same units (m35 to m39). Two rows are waived as equivalent with their reasons (m16, m33). |
 | 11 | When two read pieces of the same address and shape are in flight at once, the read scoreboard checks a device beat's RRESP against the ACE read of either piece. | The two reads cannot be told apart at the ACE port. Data are still checked against the reference model, and every other beat against its own ACE read. |
 | 12 | The Bs of a port leave in AW order whatever their IDs. | A relaxed burst's B waits behind an older burst of another ID, and a slow older burst can use all 40 B entries of the port and stop its AW with BREADY high. The specification states the order. |
 | 13 | While a port has 2 non-coherent bursts in flight it takes no AW, coherent ones included. | The window of a burst is known only after decode, so the limit is applied at AW acceptance. Coherent traffic mixed with non-coherent traffic on one port loses some AW throughput. |
