@@ -177,10 +177,10 @@ Line buffer to ACE engine
 ``lb_ace_own_valid_q`` and ``lb_ace_own_q`` (``own_req_t``) request ownership
 of a line with ReadUnique or MakeUnique. ``ace_lb_own_ready_s0`` takes it.
 
-``lb_ace_wr_valid_q`` and ``lb_ace_wr_q`` (``wr_req_t``) request a WriteBack
+``lb_ace_wr_valid_s0`` and ``lb_ace_wr_q`` (``wr_req_t``) request a WriteBack
 (full line, visible image), an Evict (no data) or a WriteNoSnoop (pending
 image, with the strobes in ``strb``). ``ace_lb_wr_ready_s0`` takes it.
-``lb_ace_wr_valid_q`` is low for one cycle after every AC handshake
+``lb_ace_wr_valid_s0`` is low for one cycle after every AC handshake
 (``snp_lb_freeze_s0``) while the request stays in the output register, so
 the engine must not expect a raised valid to stay high.
 

@@ -33,7 +33,7 @@ module hb_ace_write
     output logic                  ace_wack,
 
     // LINE WRITES
-    input  logic     lb_ace_wr_valid_q,
+    input  logic     lb_ace_wr_valid_s0,
     input  wr_req_t  lb_ace_wr_q,
     output logic     ace_lb_wr_ready_s0,
     output logic     ace_lb_wr_resp_valid_q,
@@ -124,7 +124,7 @@ module hb_ace_write
   assign aw_free_s0 = !aw_valid_q;
   assign ace_lb_wr_ready_s0 = aw_free_s0 && write_room_s0 && (job_room_s0 || !wr_has_data_s0) &&
       !rdp_acw_wr_hold_s0 && !wr_open_q[lb_ace_wr_q.line] && !acr_acw_line_busy_q[lb_ace_wr_q.line];
-  assign aw_issue_s0 = lb_ace_wr_valid_q && ace_lb_wr_ready_s0;
+  assign aw_issue_s0 = lb_ace_wr_valid_s0 && ace_lb_wr_ready_s0;
 
   always_comb begin
     aw_next_s0      = '0;

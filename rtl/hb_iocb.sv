@@ -186,7 +186,7 @@ module hb_iocb
   logic                                            lb_ace_own_valid_q;
   own_req_t                                        lb_ace_own_q;
   logic                                            ace_lb_own_ready_s0;
-  logic                                            lb_ace_wr_valid_q;
+  logic                                            lb_ace_wr_valid_s0;
   wr_req_t                                         lb_ace_wr_q;
   logic                                            ace_lb_wr_ready_s0;
   logic                                            ace_lb_fill_valid_q;
@@ -381,7 +381,7 @@ module hb_iocb
       .lb_ace_own_valid_q      (lb_ace_own_valid_q),
       .lb_ace_own_q            (lb_ace_own_q),
       .ace_lb_own_ready_s0     (ace_lb_own_ready_s0),
-      .lb_ace_wr_valid_q       (lb_ace_wr_valid_q),
+      .lb_ace_wr_valid_s0      (lb_ace_wr_valid_s0),
       .lb_ace_wr_q             (lb_ace_wr_q),
       .ace_lb_wr_ready_s0      (ace_lb_wr_ready_s0),
       .ace_lb_fill_valid_q     (ace_lb_fill_valid_q),
@@ -469,7 +469,7 @@ module hb_iocb
       .lb_ace_own_valid_q      (lb_ace_own_valid_q),
       .lb_ace_own_q            (lb_ace_own_q),
       .ace_lb_own_ready_s0     (ace_lb_own_ready_s0),
-      .lb_ace_wr_valid_q       (lb_ace_wr_valid_q),
+      .lb_ace_wr_valid_s0      (lb_ace_wr_valid_s0),
       .lb_ace_wr_q             (lb_ace_wr_q),
       .ace_lb_wr_ready_s0      (ace_lb_wr_ready_s0),
       .ace_lb_fill_valid_q     (ace_lb_fill_valid_q),

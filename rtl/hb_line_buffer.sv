@@ -42,7 +42,7 @@ module hb_line_buffer
     output logic                      lb_ace_own_valid_q,
     output own_req_t                  lb_ace_own_q,
     input  logic                      ace_lb_own_ready_s0,
-    output logic                      lb_ace_wr_valid_q,
+    output logic                      lb_ace_wr_valid_s0,
     output wr_req_t                   lb_ace_wr_q,
     input  logic                      ace_lb_wr_ready_s0,
     input  logic                      ace_lb_fill_valid_q,
@@ -279,8 +279,8 @@ module hb_line_buffer
     end
   end
 
-  assign lb_ace_wr_valid_q = wrq_out_valid_q && !snoop_freeze_q;
-  assign wrq_out_ready_s0  = ace_lb_wr_ready_s0 && !snoop_freeze_q;
+  assign lb_ace_wr_valid_s0 = wrq_out_valid_q && !snoop_freeze_q;
+  assign wrq_out_ready_s0   = ace_lb_wr_ready_s0 && !snoop_freeze_q;
 
   hb_lb_queue #(
       .PAYLOAD_W  ($bits(wr_req_t)),

@@ -43,7 +43,7 @@ module hb_ace_master_checker
     input logic                         lb_ace_own_valid_q,
     input own_req_t                     lb_ace_own_q,
     input logic                         ace_lb_own_ready_s0,
-    input logic                         lb_ace_wr_valid_q,
+    input logic                         lb_ace_wr_valid_s0,
     input logic                         ace_lb_wr_ready_s0,
     input logic                         ace_lb_fill_valid_q,
     input fill_t                        ace_lb_fill_q,
@@ -176,7 +176,7 @@ module hb_ace_master_checker
 
   write_issue_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (lb_ace_wr_valid_q && ace_lb_wr_ready_s0) |->
+      (lb_ace_wr_valid_s0 && ace_lb_wr_ready_s0) |->
       (acw_write_count_q < limit_of(
       reg_ace_limits_q.write_limit, LIMIT_W'(WRITE_LIMIT_MAX)
   )));
@@ -406,7 +406,7 @@ bind hb_ace_master hb_ace_master_checker u_hb_ace_master_checker (
     .lb_ace_own_valid_q      (lb_ace_own_valid_q),
     .lb_ace_own_q            (lb_ace_own_q),
     .ace_lb_own_ready_s0     (ace_lb_own_ready_s0),
-    .lb_ace_wr_valid_q       (lb_ace_wr_valid_q),
+    .lb_ace_wr_valid_s0      (lb_ace_wr_valid_s0),
     .ace_lb_wr_ready_s0      (ace_lb_wr_ready_s0),
     .ace_lb_fill_valid_q     (ace_lb_fill_valid_q),
     .ace_lb_fill_q           (ace_lb_fill_q),

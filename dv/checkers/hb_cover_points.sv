@@ -49,7 +49,7 @@ module hb_cover_points
     input logic                              lb_ace_own_valid_q,
     input own_req_t                          lb_ace_own_q,
     input logic                              ace_lb_own_ready_s0,
-    input logic                              lb_ace_wr_valid_q,
+    input logic                              lb_ace_wr_valid_s0,
     input wr_req_t                           lb_ace_wr_q,
     input logic                              ace_lb_wr_ready_s0,
     input logic                              ace_lb_wr_resp_valid_q,
@@ -229,7 +229,7 @@ module hb_cover_points
 
   evict_issued_c :
   cover property (@(posedge clk) disable iff (!rst_n)
-      lb_ace_wr_valid_q && ace_lb_wr_ready_s0 && (lb_ace_wr_q.op == WR_EVICT));
+      lb_ace_wr_valid_s0 && ace_lb_wr_ready_s0 && (lb_ace_wr_q.op == WR_EVICT));
 
   write_back_error_c :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -333,7 +333,7 @@ bind hb_iocb hb_cover_points u_hb_cover_points (
     .lb_ace_own_valid_q(lb_ace_own_valid_q),
     .lb_ace_own_q(lb_ace_own_q),
     .ace_lb_own_ready_s0(ace_lb_own_ready_s0),
-    .lb_ace_wr_valid_q(lb_ace_wr_valid_q),
+    .lb_ace_wr_valid_s0(lb_ace_wr_valid_s0),
     .lb_ace_wr_q(lb_ace_wr_q),
     .ace_lb_wr_ready_s0(ace_lb_wr_ready_s0),
     .ace_lb_wr_resp_valid_q(ace_lb_wr_resp_valid_q),

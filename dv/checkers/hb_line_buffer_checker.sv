@@ -24,7 +24,7 @@ module hb_line_buffer_checker
     input logic lb_ace_own_valid_q,
     input own_req_t lb_ace_own_q,
     input logic ace_lb_own_ready_s0,
-    input logic lb_ace_wr_valid_q,
+    input logic lb_ace_wr_valid_s0,
     input logic wrq_out_valid_q,
     input wr_req_t lb_ace_wr_q,
     input logic ace_lb_wr_ready_s0,
@@ -99,25 +99,25 @@ module hb_line_buffer_checker
   // request leaves the port for the freeze cycle and stays in its register.
   wr_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (wrq_out_valid_q && !(lb_ace_wr_valid_q && ace_lb_wr_ready_s0) && !line_wr_cancel_s0)
+      (wrq_out_valid_q && !(lb_ace_wr_valid_s0 && ace_lb_wr_ready_s0) && !line_wr_cancel_s0)
       |=> (wrq_out_valid_q && $stable(
       lb_ace_wr_q
   )));
 
   wr_cancel_only_untaken_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      line_wr_cancel_s0 |-> (wrq_out_valid_q && !(lb_ace_wr_valid_q && ace_lb_wr_ready_s0)));
+      line_wr_cancel_s0 |-> (wrq_out_valid_q && !(lb_ace_wr_valid_s0 && ace_lb_wr_ready_s0)));
 
   wr_shown_unless_frozen_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (wrq_out_valid_q && !lb_ace_wr_valid_q) |-> $past(
+      (wrq_out_valid_q && !lb_ace_wr_valid_s0) |-> $past(
       snp_lb_freeze_s0
   ));
 
   // WriteBack and Evict only leave a line that still holds the line Unique
   wr_taken_from_unique_line_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (lb_ace_wr_valid_q && ace_lb_wr_ready_s0 && (lb_ace_wr_q.op != WR_WRITE_NO_SNOOP))
+      (lb_ace_wr_valid_s0 && ace_lb_wr_ready_s0 && (lb_ace_wr_q.op != WR_WRITE_NO_SNOOP))
       |-> ((line_all_state_q[lb_ace_wr_q.line] == LINE_EVICTING)
           && !line_snoop_steal_s0[lb_ace_wr_q.line]));
 
@@ -154,12 +154,12 @@ module hb_line_buffer_checker
 
   wr_line_writing_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lb_ace_wr_valid_q |-> ((line_all_state_q[lb_ace_wr_q.line] == LINE_EVICTING)
+      lb_ace_wr_valid_s0 |-> ((line_all_state_q[lb_ace_wr_q.line] == LINE_EVICTING)
           || (line_all_state_q[lb_ace_wr_q.line] == LINE_NC_WRITING)));
 
   writeback_has_full_image_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (lb_ace_wr_valid_q && (lb_ace_wr_q.op == WR_WRITE_BACK))
+      (lb_ace_wr_valid_s0 && (lb_ace_wr_q.op == WR_WRITE_BACK))
       |-> (line_all_span_q[lb_ace_wr_q.line] == '0));
 
   // ENGINE EVENTS MATCH LINE STATE
@@ -255,7 +255,7 @@ module hb_line_buffer_checker
   // stays set from the cycle every older piece has committed to the B.
   wns_issued_when_ready_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (lb_ace_wr_valid_q && ace_lb_wr_ready_s0 && (lb_ace_wr_q.op == WR_WRITE_NO_SNOOP))
+      (lb_ace_wr_valid_s0 && ace_lb_wr_ready_s0 && (lb_ace_wr_q.op == WR_WRITE_NO_SNOOP))
       |-> trk_lb_line_ready_s0[lb_ace_wr_q.line]);
 
   // DRAIN PRIORITY
@@ -336,7 +336,7 @@ module hb_line_buffer_checker
 
   evict_issued_c :
   cover property (@(posedge clk) disable iff (!rst_n)
-      lb_ace_wr_valid_q && ace_lb_wr_ready_s0 && (lb_ace_wr_q.op == WR_EVICT));
+      lb_ace_wr_valid_s0 && ace_lb_wr_ready_s0 && (lb_ace_wr_q.op == WR_EVICT));
 
   // RACK STATUS
   for (genvar l = 0; l < NUM_LINES; l++) begin : g_rack
@@ -400,7 +400,7 @@ bind hb_line_buffer hb_line_buffer_checker u_hb_line_buffer_checker (
     .lb_ace_own_valid_q      (lb_ace_own_valid_q),
     .lb_ace_own_q            (lb_ace_own_q),
     .ace_lb_own_ready_s0     (ace_lb_own_ready_s0),
-    .lb_ace_wr_valid_q       (lb_ace_wr_valid_q),
+    .lb_ace_wr_valid_s0      (lb_ace_wr_valid_s0),
     .wrq_out_valid_q         (wrq_out_valid_q),
     .lb_ace_wr_q             (lb_ace_wr_q),
     .ace_lb_wr_ready_s0      (ace_lb_wr_ready_s0),

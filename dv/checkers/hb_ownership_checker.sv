@@ -13,7 +13,7 @@ module hb_ownership_checker
     input logic                            ace_lb_own_ready_s0,
     input logic                            ace_lb_fill_valid_q,
     input fill_t                           ace_lb_fill_q,
-    input logic                            lb_ace_wr_valid_q,
+    input logic                            lb_ace_wr_valid_s0,
     input wr_req_t                         lb_ace_wr_q,
     input logic                            ace_lb_wr_ready_s0,
     input logic                            ace_lb_wr_resp_valid_q,
@@ -60,7 +60,7 @@ module hb_ownership_checker
   logic [NUM_LINES-1:0] line_owns_s0;
 
   assign own_fire_s0     = lb_ace_own_valid_q && ace_lb_own_ready_s0;
-  assign wr_fire_s0      = lb_ace_wr_valid_q && ace_lb_wr_ready_s0;
+  assign wr_fire_s0      = lb_ace_wr_valid_s0 && ace_lb_wr_ready_s0;
   assign wr_line_op_s0   = (lb_ace_wr_q.op == WR_WRITE_BACK) || (lb_ace_wr_q.op == WR_EVICT);
   assign fill_ok_last_s0 = ace_lb_fill_valid_q && ace_lb_fill_q.last && !ace_lb_fill_q.err;
   assign steal_s0        = snp_lb_take_valid_s1 && snp_lb_take_s1.invalidate;
@@ -238,7 +238,7 @@ bind hb_line_buffer hb_ownership_checker u_hb_ownership_checker (
     .ace_lb_own_ready_s0     (ace_lb_own_ready_s0),
     .ace_lb_fill_valid_q     (ace_lb_fill_valid_q),
     .ace_lb_fill_q           (ace_lb_fill_q),
-    .lb_ace_wr_valid_q       (lb_ace_wr_valid_q),
+    .lb_ace_wr_valid_s0      (lb_ace_wr_valid_s0),
     .lb_ace_wr_q             (lb_ace_wr_q),
     .ace_lb_wr_ready_s0      (ace_lb_wr_ready_s0),
     .ace_lb_wr_resp_valid_q  (ace_lb_wr_resp_valid_q),

@@ -31,7 +31,7 @@ module hb_read_path_checker
     // verilator lint_on UNUSEDSIGNAL
     input logic     lb_ace_own_valid_q,
     input logic     ace_lb_own_ready_s0,
-    input logic     lb_ace_wr_valid_q,
+    input logic     lb_ace_wr_valid_s0,
     input logic     ace_lb_wr_ready_s0,
 
     // LINE BUFFER SIDE
@@ -208,7 +208,7 @@ module hb_read_path_checker
 
   no_writeback_under_read_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (lb_ace_wr_valid_q && ace_lb_wr_ready_s0 && (lb_ace_wr_q.op != WR_WRITE_NO_SNOOP))
+      (lb_ace_wr_valid_s0 && ace_lb_wr_ready_s0 && (lb_ace_wr_q.op != WR_WRITE_NO_SNOOP))
       |-> !wr_clash);
 
   // CLOSED LINES
@@ -281,7 +281,7 @@ bind hb_iocb hb_read_path_checker u_hb_read_path_checker (
     .lb_ace_wr_q          (lb_ace_wr_q),
     .lb_ace_own_valid_q   (lb_ace_own_valid_q),
     .ace_lb_own_ready_s0  (ace_lb_own_ready_s0),
-    .lb_ace_wr_valid_q    (lb_ace_wr_valid_q),
+    .lb_ace_wr_valid_s0   (lb_ace_wr_valid_s0),
     .ace_lb_wr_ready_s0   (ace_lb_wr_ready_s0),
     .lb_trk_alloc_valid_s0(lb_trk_alloc_valid_s0),
     .lb_trk_alloc_s0      (lb_trk_alloc_s0),

@@ -53,7 +53,7 @@ module hb_lb_snoop_formal
   logic [NUM_LINES-1:0] lb_trk_owned_set_q;
   logic lb_ace_own_valid_q;
   own_req_t lb_ace_own_q;
-  logic lb_ace_wr_valid_q;
+  logic lb_ace_wr_valid_s0;
   wr_req_t lb_ace_wr_q;
   logic [NUM_LINES-1:0] lb_ace_rack_ok_s0;
   logic lb_ace_ram_rd_ready_s0;
@@ -184,7 +184,7 @@ module hb_lb_snoop_formal
       .lb_ace_own_valid_q      (lb_ace_own_valid_q),
       .lb_ace_own_q            (lb_ace_own_q),
       .ace_lb_own_ready_s0     (ace_lb_own_ready_s0),
-      .lb_ace_wr_valid_q       (lb_ace_wr_valid_q),
+      .lb_ace_wr_valid_s0      (lb_ace_wr_valid_s0),
       .lb_ace_wr_q             (lb_ace_wr_q),
       .ace_lb_wr_ready_s0      (ace_lb_wr_ready_s0),
       .ace_lb_fill_valid_q     (ace_lb_fill_valid_q),
@@ -282,7 +282,7 @@ module hb_lb_snoop_formal
   // EVENTS
   assign word_fire_s0    = ing_lb_word_valid_q & lb_ing_word_ready_s0;
   assign own_fire_s0     = lb_ace_own_valid_q && ace_lb_own_ready_s0;
-  assign wr_fire_s0      = lb_ace_wr_valid_q && ace_lb_wr_ready_s0;
+  assign wr_fire_s0      = lb_ace_wr_valid_s0 && ace_lb_wr_ready_s0;
   assign wr_line_op_s0   = (lb_ace_wr_q.op == WR_WRITE_BACK) || (lb_ace_wr_q.op == WR_EVICT);
   assign fill_ok_last_s0 = ace_lb_fill_valid_q && ace_lb_fill_q.last && !ace_lb_fill_q.err;
   assign steal_s0        = snp_lb_take_valid_s1 && snp_lb_take_s1.invalidate;

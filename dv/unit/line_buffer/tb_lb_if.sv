@@ -31,7 +31,7 @@ interface tb_lb_if
   logic                             lb_ace_own_valid_q;
   own_req_t                         lb_ace_own_q;
   logic                             ace_lb_own_ready_s0;
-  logic                             lb_ace_wr_valid_q;
+  logic                             lb_ace_wr_valid_s0;
   wr_req_t                          lb_ace_wr_q;
   logic                             ace_lb_wr_ready_s0;
   logic                             ace_lb_fill_valid_q;

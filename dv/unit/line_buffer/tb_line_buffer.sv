@@ -47,7 +47,7 @@ module tb_line_buffer;
       .lb_ace_own_valid_q      (vif.lb_ace_own_valid_q),
       .lb_ace_own_q            (vif.lb_ace_own_q),
       .ace_lb_own_ready_s0     (vif.ace_lb_own_ready_s0),
-      .lb_ace_wr_valid_q       (vif.lb_ace_wr_valid_q),
+      .lb_ace_wr_valid_s0      (vif.lb_ace_wr_valid_s0),
       .lb_ace_wr_q             (vif.lb_ace_wr_q),
       .ace_lb_wr_ready_s0      (vif.ace_lb_wr_ready_s0),
       .ace_lb_fill_valid_q     (vif.ace_lb_fill_valid_q),

@@ -721,7 +721,7 @@ package tb_line_buffer_pkg;
       snp_start_word = int'(rng.next() % WORDS_PER_LINE);
       snp_unlock_phase = (with_data ? 5 : 2) + rng.range(0, 2);
       // the engine must not take a request in the handshake cycle of an owned-class hit
-      if (!wb_class && vif.lb_ace_wr_valid_q && int'(vif.lb_ace_wr_q.line) == l)
+      if (!wb_class && vif.lb_ace_wr_valid_s0 && int'(vif.lb_ace_wr_q.line) == l)
         vif.ace_lb_wr_ready_s0 = 1'b0;
     endfunction
 
@@ -751,7 +751,7 @@ package tb_line_buffer_pkg;
         end
         "steal_cancels_writeback": begin
           // first the request that waits behind the output register, then the one in it
-          if (snoops_done == 0 && p0.committed && p1.committed && vif.lb_ace_wr_valid_q
+          if (snoops_done == 0 && p0.committed && p1.committed && vif.lb_ace_wr_valid_s0
               && cycle >= p0.retire_cycle + 3 && cycle >= p1.retire_cycle + 3) begin
             int queued = int'(vif.lb_ace_wr_q.line) == p0.line ? p1.line : p0.line;
             start_snoop(queued, 1, 1, 0);
@@ -850,7 +850,7 @@ package tb_line_buffer_pkg;
 
     // Per-cycle snoop-side status against the reference state at the start of the cycle.
     function void check_snoop_status();
-      bit wr_take = vif.lb_ace_wr_valid_q && vif.ace_lb_wr_ready_s0;
+      bit wr_take = vif.lb_ace_wr_valid_s0 && vif.ace_lb_wr_ready_s0;
       for (int l = 0; l < NUM_LINES; l++) begin
         lb_ref_line rl = lines[l];
         bit taken_now = wr_take && int'(vif.lb_ace_wr_q.line) == l;
@@ -876,7 +876,7 @@ package tb_line_buffer_pkg;
           fail($sformatf(
                "line %0d held %0b in state %s", l, vif.lb_rdp_line_held_s0[l], rl.state.name()));
       end
-      if (vif.lb_ace_wr_valid_q && lines[vif.lb_ace_wr_q.line].state inside {R_LOST, R_SNOOPED})
+      if (vif.lb_ace_wr_valid_s0 && lines[vif.lb_ace_wr_q.line].state inside {R_LOST, R_SNOOPED})
         fail($sformatf(
              "write request of line %0d still offered after the snoop took it", vif.lb_ace_wr_q.line
              ));
@@ -1023,7 +1023,7 @@ package tb_line_buffer_pkg;
       if (fill_now != null) apply_fill();
 
       // write request
-      if (vif.lb_ace_wr_valid_q && vif.ace_lb_wr_ready_s0) accept_write();
+      if (vif.lb_ace_wr_valid_s0 && vif.ace_lb_wr_ready_s0) accept_write();
 
       // RAM read request
       if (rd_drive && vif.lb_ace_ram_rd_ready_s0) begin
@@ -1529,7 +1529,7 @@ package tb_line_buffer_pkg;
       vif.snp_lb_ram_rd_valid_s0 = 1'b0;
       vif.snp_lb_ram_rd_s0 = '0;
       repeat (4) @(negedge vif.clk);
-      if (vif.lb_ace_own_valid_q || vif.lb_ace_wr_valid_q || vif.lb_ing_piece_ready_s0 != '0 || vif.lb_reg_err_q.valid)
+      if (vif.lb_ace_own_valid_q || vif.lb_ace_wr_valid_s0 || vif.lb_ing_piece_ready_s0 != '0 || vif.lb_reg_err_q.valid)
         fail("outputs active in reset");
       vif.rst_n = 1'b1;
 

@@ -54,6 +54,8 @@ Each write takes a 64-byte line buffer, gains Unique ownership of its line witho
 - Non-coherent admission counts bursts (2 per port, the one in decode included) instead of pieces.
 - WriteNoSnoop goes ahead of WriteBack and Evict while an apply drains, and a full line with a waiting coherent write is not written back unless it is closed.
 - The layout SDC times the ports against a virtual clock whose early and late source latency are the bridge's own clock insertion delays, and the reduced layout build also reduces the AXI ID width and the W buffer depth.
+- The FIFO has no flush input any more, since every instance tied it low.
+- The line buffer's write request valid is named `lb_ace_wr_valid_s0`, because it is an AND of two flops rather than a flop.
 - New tests for per-burst order, reverse piece B order, WriteNoSnoop errors within a burst, B entries and a flag behind an error B, BREADY held low for 5,000 cycles (with and without a reset), the apply chains of the budget and long non-coherent bursts at an apply. `make soak` also runs `apply_bound_random` on seeds 1 to 100.
 
 ## Layout
@@ -137,4 +139,4 @@ Every item below is a gap that the tests, the checks or a review found and that 
 | 17 | The pipeline model leaves out WriteNoSnoop, the admission limit and a drop that spares the other pieces of its burst, and the message model checks that drop rule for ownership errors only. | Free piece spans and longer bursts took the pipeline model past its state budget. See the protocol models document. |
 | 18 | `bready_low_reset` stops the CPU agents before its reset. | The interconnect model drops snoops pending at reset, so a CPU access waiting on one would never end. |
 | 19 | The burst order checker takes the decode-full flag and the admission count from RTL registers for its AWREADY assertion. | The other terms of that assertion are modelled from the ports. |
-| 20 | Release 1.1 is not signed off. | The review items for it (the unused FIFO flush input, explicit enables on the registers that load every cycle, the name of `lb_ace_wr_valid_q`) are not done, and `make pnr` and `make gate` have not passed on this tree. |
+| 20 | Release 1.1 is not signed off. | Its review item on explicit enables for the registers that load every cycle is not done, and `make pnr` and `make gate` have not passed on this tree. |
