@@ -107,7 +107,7 @@ Figures from the runs on this tree (`.ci/run` on a clean clone with an empty HOM
 | system test soak | every seed passes | `system_random` seeds 1 to 200: 199 pass. Seed 165 failed a reference model check that matched a WriteNoSnoop to a piece whose beats had not all arrived. The model was fixed, and seed 165 then passed with seeds 1 to 11 and 164 to 166; the 200 seeds were not run again. `apply_bound_random` seeds 1 to 100: 98 pass (known issue 1) | `make soak` |
 | formal proofs | every property proved | 69 of 69 in 529 s: tracker ordering over bursts, exactly once, drop, placement, progress and the retire report (9, each unbounded at 4 entries and to depth 10 at full size, 18 results), CR bound (2, unbounded at 4 lines), apply bound (2, unbounded by k-induction at 2 windows), epoch switch only with the changing windows' lines closed and the affected ports idle (2, unbounded at 2 windows), unknown class-0 R and B IDs at reduced sizes (4, unbounded at 4 lines), exclusive ownership, WriteBack only from owned lines, no WriteBack of a taken line and the CR bound per line with 9 strengthening invariants (13, each unbounded by k-induction at 2 and at 4 lines, 26 results), a second fill after a snoop and its WriteBack (2 covers, reached), one B per AW in AW order per port, no B while a piece of its burst is live, B entries per burst, W beats consumed once and the decode table per burst (8, depth 16 at 4 entries and 2 lines) and 5 covers that reach those checks | `make formal` |
 | line and branch coverage of `rtl/` | at least 90% | 99.5% of lines, 97.9% of branches, exclusions with reasons, 1 cover point not reached (known issue 5) | `make coverage` |
-| planted test bugs | every row killed, at most two waived | 34 rows: 32 killed, 2 waived as equivalent with their reasons (m16, m33) | `make mutants` |
+| planted test bugs | every row killed, at most two waived | 34 rows. The last full run, before the FIFO flush input was removed, killed 32 and left 2 waived as equivalent with their reasons (m16, m33). The two rows drawn to replace m04 and m22 were run alone on this tree and killed, m38 by `err_count_exact_a` in `random_mix` and m39 by `err_record_with_count_a` in `unknown_id_responses`. The other rows were not run again | `make mutants` |
 | protocol models | no error within five minutes | message model at two streams and four lines, a stream's second piece may join the first piece's burst: 911,598 states, no error, 112 s. Pipeline model with a two-piece burst and per-burst B entries: 97,887 states, no error, 84 s. Whole target 234 s, on a machine shared with the regression and a layout | `make model` |
 | setup slack at 12.5 ns, slow corner, unplaced | at least 0 ns | +0.942 ns, TNS 0. Worst path from a line state flop to the line buffer's ownership request ring | `make synth` |
 | cells and area, full size | none set | 304,319 cells, 5.79 mm2 (line buffer 152,806 cells, ingress 47,475, registers 34,105, tracker 31,721, read path 25,608, ACE engine 9,300, snoop 3,281, RAM macros 1.16 mm2) | `make synth` |
