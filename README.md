@@ -54,6 +54,8 @@ Each write takes a 64-byte line buffer, gains Unique ownership of its line witho
 - Non-coherent admission counts bursts (2 per port, the one in decode included) instead of pieces.
 - WriteNoSnoop goes ahead of WriteBack and Evict while an apply drains, and a full line with a waiting coherent write is not written back unless it is closed.
 - The layout SDC times the ports against a virtual clock whose early and late source latency are the bridge's own clock insertion delays, and the reduced layout build also reduces the AXI ID width and the W buffer depth.
+- The FIFO has no flush input any more, since every instance tied it low.
+- The line buffer's write request valid is named `lb_ace_wr_valid_s0`, because it is an AND of two flops rather than a flop.
 - New tests for per-burst order, reverse piece B order, WriteNoSnoop errors within a burst, B entries and a flag behind an error B, BREADY held low for 5,000 cycles (with and without a reset), the apply chains of the budget and long non-coherent bursts at an apply. `make soak` also runs `apply_bound_random` on seeds 1 to 100.
 
 ## Layout
@@ -105,7 +107,7 @@ Figures from the runs on this tree (`.ci/run` on a clean clone with an empty HOM
 | system test soak | every seed passes | `system_random` seeds 1 to 200: 199 pass. Seed 165 failed a reference model check that matched a WriteNoSnoop to a piece whose beats had not all arrived. The model was fixed, and seed 165 then passed with seeds 1 to 11 and 164 to 166; the 200 seeds were not run again. `apply_bound_random` seeds 1 to 100: 98 pass (known issue 1) | `make soak` |
 | formal proofs | every property proved | 69 of 69 in 529 s: tracker ordering over bursts, exactly once, drop, placement, progress and the retire report (9, each unbounded at 4 entries and to depth 10 at full size, 18 results), CR bound (2, unbounded at 4 lines), apply bound (2, unbounded by k-induction at 2 windows), epoch switch only with the changing windows' lines closed and the affected ports idle (2, unbounded at 2 windows), unknown class-0 R and B IDs at reduced sizes (4, unbounded at 4 lines), exclusive ownership, WriteBack only from owned lines, no WriteBack of a taken line and the CR bound per line with 9 strengthening invariants (13, each unbounded by k-induction at 2 and at 4 lines, 26 results), a second fill after a snoop and its WriteBack (2 covers, reached), one B per AW in AW order per port, no B while a piece of its burst is live, B entries per burst, W beats consumed once and the decode table per burst (8, depth 16 at 4 entries and 2 lines) and 5 covers that reach those checks | `make formal` |
 | line and branch coverage of `rtl/` | at least 90% | 99.5% of lines, 97.9% of branches, exclusions with reasons, 1 cover point not reached (known issue 5) | `make coverage` |
-| planted test bugs | every row killed, at most two waived | 34 rows: 32 killed, 2 waived as equivalent with their reasons (m16, m33) | `make mutants` |
+| planted test bugs | every row killed, at most two waived | 34 rows. The last full run, before the FIFO flush input was removed, killed 32 and left 2 waived as equivalent with their reasons (m16, m33). The two rows drawn to replace m04 and m22 were run alone on this tree and killed, m38 by `err_count_exact_a` in `random_mix` and m39 by `err_record_with_count_a` in `unknown_id_responses`. The other rows were not run again | `make mutants` |
 | protocol models | no error within five minutes | message model at two streams and four lines, a stream's second piece may join the first piece's burst: 911,598 states, no error, 112 s. Pipeline model with a two-piece burst and per-burst B entries: 97,887 states, no error, 84 s. Whole target 234 s, on a machine shared with the regression and a layout | `make model` |
 | setup slack at 12.5 ns, slow corner, unplaced | at least 0 ns | +0.942 ns, TNS 0. Worst path from a line state flop to the line buffer's ownership request ring | `make synth` |
 | cells and area, full size | none set | 304,319 cells, 5.79 mm2 (line buffer 152,806 cells, ingress 47,475, registers 34,105, tracker 31,721, read path 25,608, ACE engine 9,300, snoop 3,281, RAM macros 1.16 mm2) | `make synth` |
@@ -127,7 +129,7 @@ Every item below is a gap that the tests, the checks or a review found and that 
 | 7 | `system_random` and `reconfig_random` see applies of up to 2,041 and 167 cycles. | Both run with backpressure on the ACE channels, outside the conditions of the 256-cycle target, and report their longest apply. |
 | 8 | The error log record is checked against a window, not a cycle. | A device request error may reach the log anywhere from its AW or AR handshake to its B or first R beat, as the specification states, and a dropped write accepted before its stream's mark was sure to be set may log code 13 for none to all of its pieces, so `system_random` checks `ERR_COUNT` against a range there. |
 | 9 | Two proofs are bounded: `hb_ingress_trk` at depth 16 and `hb_tracker` at full size at depth 10. | The ingress properties count bursts and beats across several queues, and an inductive proof needs per-ID counts over every queue that are not written yet (abc pdr proved none of the six in 17 minutes). A cover run shows each of its checks is reached within depth 16. The tracker is proved unbounded at 4 entries. |
-| 10 | The planted-bug table has 34 rows: 31 of the first 34 and 3 drawn later. | Three rows left the table because the registered snoop lookup removed their lines, and three snoop rows were drawn to replace them. Two rows are waived as equivalent with their reasons (m16, m33). |
+| 10 | The planted-bug table has 34 rows: 29 of the first 34 and 5 drawn later. | Three snoop rows left the table because the registered snoop lookup removed their lines, and two rows (m04, m22) left with the FIFO flush input. Five rows were drawn to replace them in the same units (m35 to m39). Two rows are waived as equivalent with their reasons (m16, m33). |
 | 11 | When two read pieces of the same address and shape are in flight at once, the read scoreboard checks a device beat's RRESP against the ACE read of either piece. | The two reads cannot be told apart at the ACE port. Data are still checked against the reference model, and every other beat against its own ACE read. |
 | 12 | The Bs of a port leave in AW order whatever their IDs. | A relaxed burst's B waits behind an older burst of another ID, and a slow older burst can use all 40 B entries of the port and stop its AW with BREADY high. The specification states the order. |
 | 13 | While a port has 2 non-coherent bursts in flight it takes no AW, coherent ones included. | The window of a burst is known only after decode, so the limit is applied at AW acceptance. Coherent traffic mixed with non-coherent traffic on one port loses some AW throughput. |
@@ -137,4 +139,4 @@ Every item below is a gap that the tests, the checks or a review found and that 
 | 17 | The pipeline model leaves out WriteNoSnoop, the admission limit and a drop that spares the other pieces of its burst, and the message model checks that drop rule for ownership errors only. | Free piece spans and longer bursts took the pipeline model past its state budget. See the protocol models document. |
 | 18 | `bready_low_reset` stops the CPU agents before its reset. | The interconnect model drops snoops pending at reset, so a CPU access waiting on one would never end. |
 | 19 | The burst order checker takes the decode-full flag and the admission count from RTL registers for its AWREADY assertion. | The other terms of that assertion are modelled from the ports. |
-| 20 | Release 1.1 is not signed off. | The review items for it (the unused FIFO flush input, explicit enables on the registers that load every cycle, the name of `lb_ace_wr_valid_q`) are not done, and `make pnr` and `make gate` have not passed on this tree. |
+| 20 | Release 1.1 is not signed off. | Its review item on explicit enables for the registers that load every cycle is not done, and `make pnr` and `make gate` have not passed on this tree. |
