@@ -1010,6 +1010,10 @@ there is a testbench fault. The main unit invariants are:
 * ingress: owed beats and placed-ahead beats within their caps, held
   outputs stable until taken, at most ``BQ_DEPTH`` B entries reserved,
   and the live piece counts of the entries consistent
+* bursts: a device B only once its burst has had as many pieces placed as
+  the AW makes (none for an error burst) and all of them have retired, with
+  no piece beyond that count and the last one marked last. The checker
+  counts the pieces from the AW and the active window table alone.
 * tracker: no dependency cycle, a retire only with an empty row and
   complete data, a poisoned entry never commits, the spans retired by the
   two ports in one cycle disjoint, allocation only of free entries

@@ -2,19 +2,25 @@
 module hb_burst_order_checker
   import hb_pkg::*;
   import hb_ingress_pkg::*;
+  import hb_checker_pkg::*;
 (
     input logic clk,
     input logic rst_n,
     input logic [NUM_PORTS-1:0] dev_awvalid,
     input logic [NUM_PORTS-1:0] dev_awready,
+    input logic [NUM_PORTS-1:0][ADDR_W-1:0] dev_awaddr,
     input logic [NUM_PORTS-1:0][7:0] dev_awlen,
+    input logic [NUM_PORTS-1:0][2:0] dev_awsize,
+    input logic [NUM_PORTS-1:0][1:0] dev_awburst,
     input logic [NUM_PORTS-1:0] dev_wvalid,
     input logic [NUM_PORTS-1:0] dev_wready,
     input logic [NUM_PORTS-1:0] dev_bvalid,
     input logic [NUM_PORTS-1:0] dev_bready,
+    input window_table_t reg_all_windows_q,
+    input logic [NUM_PORTS-1:0] reg_all_port_enable_q,
     input logic lb_trk_alloc_valid_s0,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the port, entry, stream and B entry of a placement and the entry of a retire are used.
+    // Only the port, entry, stream, B entry and last flag of a placement and the entry of a retire are used.
     input trk_alloc_t lb_trk_alloc_s0,
     input logic [NUM_PORTS-1:0] trk_lb_retire_valid_s0,
     input retire_t [NUM_PORTS-1:0] trk_lb_retire_s0,
@@ -57,6 +63,19 @@ module hb_burst_order_checker
   logic [NUM_PORTS-1:0] older_live_s0;  // the retiring piece has an older burst live
   logic alloc_reserved_s0;
 
+  // PIECES PER B ENTRY
+  // Entries are indexed by the B entry index that the pieces carry, so a piece
+  // counted against the wrong entry shows up as a count mismatch at either B.
+  logic [NUM_PORTS-1:0][BQ_DEPTH-1:0][PIECE_COUNT_W-1:0] expected_q;  // from the AW
+  logic [NUM_PORTS-1:0][BQ_DEPTH-1:0][PIECE_COUNT_W-1:0] placed_q;
+  logic [NUM_PORTS-1:0][BQ_DEPTH-1:0][PIECE_COUNT_W-1:0] retired_q;
+  logic [NUM_PORTS-1:0][BQ_IDX_W-1:0] bq_tail_s0;  // entry the next AW reserves
+  logic [NUM_PORTS-1:0][BQ_IDX_W-1:0] retire_bq_s0;
+  logic [NUM_PORTS-1:0][PIECE_COUNT_W-1:0] aw_pieces_s0;
+  logic [NUM_PORTS-1:0] head_complete_s0;  // every piece of the B's burst placed and retired
+  logic alloc_in_count_s0;
+  logic alloc_last_ok_s0;
+
   // Ring distance of a B entry from the oldest reserved one of its port
   function automatic logic [COUNT_W-1:0] age(input logic [BQ_IDX_W-1:0] bq,
                                              input logic [BQ_IDX_W-1:0] head);
@@ -78,6 +97,63 @@ module hb_burst_order_checker
         reserved_q[p] <= reserved_q[p] + COUNT_W'(aw_fire_s0[p]) - COUNT_W'(b_fire_s0[p]);
         if (b_fire_s0[p]) begin
           bq_head_q[p] <= (bq_head_q[p] == BQ_IDX_W'(BQ_DEPTH - 1)) ? '0 : bq_head_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // EXPECTED PIECES
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      logic        [COUNT_W-1:0] tail;
+      /* verilator lint_off UNUSEDSIGNAL */
+      burst_view_t               view;  // only the class is needed here
+      /* verilator lint_on UNUSEDSIGNAL */
+      tail = COUNT_W'(bq_head_q[p]) + reserved_q[p];
+      if (tail >= COUNT_W'(BQ_DEPTH)) tail = tail - COUNT_W'(BQ_DEPTH);
+      bq_tail_s0[p]   = BQ_IDX_W'(tail);
+      aw_pieces_s0[p] = '0;
+      if (classify(
+              reg_all_windows_q,
+              reg_all_port_enable_q[p],
+              dev_awaddr[p],
+              dev_awlen[p],
+              dev_awsize[p],
+              dev_awburst[p],
+              p,
+              view
+          ) == CLASS_GOOD) begin
+        aw_pieces_s0[p] = piece_count(dev_awaddr[p], dev_awlen[p], dev_awsize[p], dev_awburst[p]);
+      end
+      retire_bq_s0[p] = piece_q[trk_lb_retire_s0[p].trk].bq;
+      head_complete_s0[p] = (placed_q[p][bq_head_q[p]] == expected_q[p][bq_head_q[p]])
+          && (retired_q[p][bq_head_q[p]] == placed_q[p][bq_head_q[p]]);
+    end
+    alloc_in_count_s0 = placed_q[lb_trk_alloc_s0.port][lb_trk_alloc_s0.piece.bq] <
+        expected_q[lb_trk_alloc_s0.port][lb_trk_alloc_s0.piece.bq];
+    alloc_last_ok_s0 = lb_trk_alloc_s0.piece.last ==
+        (placed_q[lb_trk_alloc_s0.port][lb_trk_alloc_s0.piece.bq] + 1'b1 ==
+         expected_q[lb_trk_alloc_s0.port][lb_trk_alloc_s0.piece.bq]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_q <= '0;
+      placed_q   <= '0;
+      retired_q  <= '0;
+    end else begin
+      if (lb_trk_alloc_valid_s0) begin
+        placed_q[lb_trk_alloc_s0.port][lb_trk_alloc_s0.piece.bq] <=
+            placed_q[lb_trk_alloc_s0.port][lb_trk_alloc_s0.piece.bq] + 1'b1;
+      end
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (trk_lb_retire_valid_s0[p]) begin
+          retired_q[p][retire_bq_s0[p]] <= retired_q[p][retire_bq_s0[p]] + 1'b1;
+        end
+        if (aw_fire_s0[p]) begin
+          expected_q[p][bq_tail_s0[p]] <= aw_pieces_s0[p];
+          placed_q[p][bq_tail_s0[p]]   <= '0;
+          retired_q[p][bq_tail_s0[p]]  <= '0;
         end
       end
     end
@@ -178,6 +254,17 @@ module hb_burst_order_checker
                              || (aw_nc_count_q[p] >= NC_CNT_W'(NC_BURSTS_MAX))
                              || (reserved_q[p] == COUNT_W'(BQ_DEPTH)) || owed_block_s0[p]));
 
+    // A device B answers a burst whose pieces, as many as its AW makes, have all been placed
+    // and retired. An error burst has none.
+    b_after_all_pieces_a :
+    assert property (@(posedge clk) disable iff (!rst_n) dev_bvalid[p] |-> head_complete_s0[p]);
+
+    retire_port_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_lb_retire_valid_s0[p] |->
+        (piece_q[trk_lb_retire_s0[p].trk].live
+         && (piece_q[trk_lb_retire_s0[p].trk].port == PORT_IDX_W'(p))));
+
     b_reserved_a :
     assert property (@(posedge clk) disable iff (!rst_n) dev_bvalid[p] |-> (reserved_q[p] != '0));
 
@@ -200,6 +287,13 @@ module hb_burst_order_checker
   alloc_reserved_a :
   assert property (@(posedge clk) disable iff (!rst_n) lb_trk_alloc_valid_s0 |-> alloc_reserved_s0);
 
+  // A burst gets no more pieces than its AW makes, and the last of them is marked last.
+  alloc_piece_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) lb_trk_alloc_valid_s0 |-> alloc_in_count_s0);
+
+  alloc_last_piece_a :
+  assert property (@(posedge clk) disable iff (!rst_n) lb_trk_alloc_valid_s0 |-> alloc_last_ok_s0);
+
 endmodule
 
 bind hb_iocb hb_burst_order_checker u_hb_burst_order_checker (
@@ -207,11 +301,16 @@ bind hb_iocb hb_burst_order_checker u_hb_burst_order_checker (
     .rst_n(rst_sync_n),
     .dev_awvalid(dev_awvalid),
     .dev_awready(dev_awready),
+    .dev_awaddr(dev_awaddr),
     .dev_awlen(dev_awlen),
+    .dev_awsize(dev_awsize),
+    .dev_awburst(dev_awburst),
     .dev_wvalid(dev_wvalid),
     .dev_wready(dev_wready),
     .dev_bvalid(dev_bvalid),
     .dev_bready(dev_bready),
+    .reg_all_windows_q(reg_all_windows_q),
+    .reg_all_port_enable_q(reg_all_port_enable_q),
     .lb_trk_alloc_valid_s0(lb_trk_alloc_valid_s0),
     .lb_trk_alloc_s0(lb_trk_alloc_s0),
     .trk_lb_retire_valid_s0(trk_lb_retire_valid_s0),

@@ -1,3 +1,4 @@
+dv/checkers/hb_checker_pkg.sv
 dv/checkers/hb_ace_master_checker.sv
 dv/checkers/hb_ace_port_checker.sv
 dv/checkers/hb_apb_port_checker.sv
