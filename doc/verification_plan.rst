@@ -1032,7 +1032,8 @@ there is a testbench fault. The main unit invariants are:
 
 * ingress: owed beats and placed-ahead beats within their caps, held
   outputs stable until taken, at most ``BQ_DEPTH`` B entries reserved,
-  and the live piece counts of the entries consistent
+  the live piece counts of the entries consistent, and no non-coherent
+  burst leaving decode while ``NC_BURSTS_MAX`` are counted
 * tracker: no dependency cycle, a retire only with an empty row and
   complete data, a poisoned entry never commits, the spans retired by the
   two ports in one cycle disjoint, allocation only of free entries

@@ -66,7 +66,6 @@ module hb_ingress_aw
   logic        [   BEATS_W-1:0] next_beats_s0;
   logic        [  NC_CNT_W-1:0] nc_count_q;
   logic        [  NC_CNT_W-1:0] nc_count_d;
-  logic                         nc_room_s0;
   logic                         nc_take_s0;
 
   // DECODE
@@ -81,10 +80,8 @@ module hb_ingress_aw
 
   // NON-COHERENT BURSTS ADMITTED
   // A burst counts from the cycle it leaves decode until its last piece retires. The burst in
-  // decode counts as well, so no AW is accepted while the count is at the limit: the next
-  // burst may turn out non-coherent. A non-coherent burst in decode therefore always finds
-  // room, and the test below only guards that rule.
-  assign nc_room_s0 = (nc_count_q < NC_CNT_W'(NC_BURSTS_MAX));
+  // decode counts as well, so no AW is accepted while the count is at the limit, because the
+  // next burst may turn out non-coherent. Decode therefore never holds a non-coherent burst back.
   assign nc_take_s0 = aw_pg_push_s0 && !dec_s0.coherent;
   assign nc_count_d = nc_count_q + NC_CNT_W'(nc_take_s0) - NC_CNT_W'(bq_aw_nc_done_q);
 
@@ -99,8 +96,7 @@ module hb_ingress_aw
   // DECODE LEAVES
   // Bs leave in acceptance order, so an error burst leaves decode without waiting for its ID.
   assign dec_err_s0 = (dec_s0.resp != RESP_OKAY);
-  assign dec_leave_s0 = aw_port_dec_full_q && wc_aw_room_s0 &&
-      (dec_err_s0 || (pg_aw_room_s0 && (dec_s0.coherent || nc_room_s0)));
+  assign dec_leave_s0 = aw_port_dec_full_q && wc_aw_room_s0 && (dec_err_s0 || pg_aw_room_s0);
   assign aw_wc_push_s0 = dec_leave_s0;
   assign aw_pg_push_s0 = dec_leave_s0 && !dec_err_s0;
   assign aw_bq_dec_valid_s0 = dec_leave_s0;

@@ -20,7 +20,7 @@ module hb_cover_points
     input logic [NUM_PORTS-1:0][PIECE_BEATS_W-1:0] ing_piece_beats_q,
     input logic [NUM_PORTS-1:0]                    ing_gen_run_q,
     input logic [NUM_PORTS-1:0]                    ing_dec_full_q,
-    input logic [NUM_PORTS-1:0]                    ing_nc_room_s0,
+    input logic [NUM_PORTS-1:0][     NC_CNT_W-1:0] ing_nc_count_q,
     input logic [NUM_PORTS-1:0][   WBUF_CNT_W-1:0] ing_wbuf_count_q,
     input logic [NUM_PORTS-1:0][     BQ_CNT_W-1:0] ing_bq_count_q,
 
@@ -136,7 +136,8 @@ module hb_cover_points
 
     nc_burst_limit_c :
     cover property (@(posedge clk) disable iff (!rst_n)
-        dev_awvalid[p] && !ing_dec_full_q[p] && !ing_nc_room_s0[p]);
+        dev_awvalid[p] && !ing_dec_full_q[p]
+        && (ing_nc_count_q[p] >= NC_CNT_W'(NC_BURSTS_MAX)));
 
     wbuf_full_c :
     cover property (@(posedge clk) disable iff (!rst_n)
@@ -301,8 +302,8 @@ bind hb_iocb hb_cover_points u_hb_cover_points (
     .ing_dec_full_q({
       u_ingress.g_port[1].u_port.aw_dec_full_q, u_ingress.g_port[0].u_port.aw_dec_full_q
     }),
-    .ing_nc_room_s0({
-      u_ingress.g_port[1].u_port.u_aw.nc_room_s0, u_ingress.g_port[0].u_port.u_aw.nc_room_s0
+    .ing_nc_count_q({
+      u_ingress.g_port[1].u_port.u_aw.nc_count_q, u_ingress.g_port[0].u_port.u_aw.nc_count_q
     }),
     .ing_wbuf_count_q({
       u_ingress.g_port[1].u_port.u_wpath.wbuf_count_q,

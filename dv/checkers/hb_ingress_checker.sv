@@ -44,6 +44,9 @@ module hb_ingress_checker
     input logic                            wc_bq_done_valid_s0,
     input logic        [     BQ_IDX_W-1:0] wc_bq_done_idx_s0,
     input logic        [   WBUF_CNT_W-1:0] wbuf_count_q,
+    input logic        [     NC_CNT_W-1:0] nc_count_q,
+    input logic                            burst_push_s0,
+    input logic                            burst_coherent_s0,
 
     // ERROR EVENTS
     input logic       wc_err_valid_s0,
@@ -61,6 +64,7 @@ module hb_ingress_checker
   localparam int OWED_MAX = 256;  // longest burst accepted with nothing owed
   localparam int PLACE_MAX = PLACE_FIFO_DEPTH;
   localparam int BQ_MAX = BQ_DEPTH;
+  localparam int NC_LIMIT = NC_BURSTS_MAX;
 
   // HANDSHAKES
   piece_held_a :
@@ -146,6 +150,12 @@ module hb_ingress_checker
       && !bq_entry_q[wc_bq_done_idx_s0].beats_done
       && (bq_entry_q[wc_bq_done_idx_s0].resp != RESP_OKAY));
 
+  // NON-COHERENT ADMISSION
+  // The limit is applied at AW acceptance, so decode never pushes a non-coherent burst past it.
+  nc_push_below_limit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_push_s0 && !burst_coherent_s0 |-> int'(nc_count_q) < NC_LIMIT);
+
   // ERROR EVENTS
   err_count_t err_events_s0;
 
@@ -202,6 +212,9 @@ bind hb_ingress_port hb_ingress_checker u_hb_ingress_checker (
     .wc_bq_done_valid_s0    (wc_bq_done_valid_s0),
     .wc_bq_done_idx_s0      (wc_bq_done_idx_s0),
     .wbuf_count_q           (u_wpath.wbuf_count_q),
+    .nc_count_q             (u_aw.nc_count_q),
+    .burst_push_s0          (aw_pg_push_s0),
+    .burst_coherent_s0      (aw_all_burst_s0.coherent),
     .wc_err_valid_s0        (wc_err_s0.valid),
     .aw_err_valid_s0        (aw_err_s0.valid),
     .ar_err_valid_s0        (ar_err_s0.valid),
