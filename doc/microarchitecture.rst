@@ -695,7 +695,7 @@ ACE request and writeback engine
 * **AW and W.** The line buffer queues write requests in two rings, one for
   WriteBack and Evict and one for WriteNoSnoop, each in the order its lines
   asked, and loads one request at a time into its output register to the
-  engine. The rings take turns, but during a drain (``reg_lb_drain_q``) the
+  engine. The rings take turns, but during a drain (``reg_all_drain_q``) the
   WriteNoSnoop ring goes first, so that a chain of non-coherent round trips
   does not queue behind the WriteBacks of closed lines. A request already in
   the output register is not overtaken, so a WriteNoSnoop may still wait for
@@ -747,7 +747,7 @@ decoded in the first ordinary cycle like any other.
    * - quiesce
      - ``reg_ing_quiesce_q`` stops AW and AR on affected ports.
    * - drain
-     - ``reg_ace_drain_q`` gives ownership requests priority over reads and
+     - ``reg_all_drain_q`` gives ownership requests priority over reads and
        WriteNoSnoop priority over WriteBack and Evict.
        ``reg_lb_close_windows_q`` closes every held line of a changing window
        (a mask test on the window index each line records) once every

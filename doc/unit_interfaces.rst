@@ -187,9 +187,8 @@ the engine must not expect a raised valid to stay high.
 A WriteNoSnoop is requested only while ``trk_lb_line_ready_s0`` of its
 line is high. WriteBack and Evict requests wait in one ring and WriteNoSnoop
 requests in another, and the two take turns for the output register. While
-``reg_lb_drain_q`` is high (an apply drains, the same flop as
-``reg_ace_drain_q``) a queued WriteNoSnoop goes ahead of every queued
-WriteBack or Evict. A request already in the output register stays there.
+``reg_all_drain_q`` is high (an apply drains) a queued WriteNoSnoop goes
+ahead of every queued WriteBack or Evict. A request already in the output register stays there.
 
 A fully written owned line does not request its WriteBack while a coherent
 piece on ``ing_lb_piece_q`` of either port has its address, unless the line
@@ -319,8 +318,8 @@ Register unit
 The register unit drives the active configuration (``reg_all_windows_q``,
 ``reg_all_port_enable_q``), per-port quiesce
 (``reg_ing_quiesce_q``: AW and AR stop), the set of windows whose held lines
-must close (``reg_lb_close_windows_q``), drain priority (``reg_ace_drain_q``,
-and ``reg_lb_drain_q`` from the same flop),
+must close (``reg_lb_close_windows_q``), drain priority
+(``reg_all_drain_q``, to the ACE engine and the line buffer),
 ACE limits and eviction settings. It reads ``ing_reg_port_idle_s0`` (no
 transaction of the port in the ingress pipeline and no W beat owed),
 ``trk_reg_port_busy_s0`` (a live entry of the port), ``rdp_reg_port_busy_s0``

@@ -81,7 +81,7 @@ module hb_ace_master
 
     // REGISTERS
     input  ace_limits_t reg_ace_limits_q,
-    input  logic        reg_ace_drain_q,
+    input  logic        reg_all_drain_q,
     output err_event_t  ace_reg_err_q,
     output err_count_t  ace_reg_err_count_q  // events behind the record
 );
@@ -135,7 +135,7 @@ module hb_ace_master
       .ace_rdp_r_valid_q   (ace_rdp_r_valid_q),
       .ace_rdp_r_q         (ace_rdp_r_q),
       .rdp_acr_own_hold_s0 (rdp_ace_own_hold_s0),
-      .reg_acr_drain_q     (reg_ace_drain_q),
+      .reg_acr_drain_q     (reg_all_drain_q),
       .reg_acr_own_limit_q (reg_ace_limits_q.own_limit),
       .reg_acr_read_limit_q(reg_ace_limits_q.read_limit),
       .acw_acr_line_busy_q (acw_acr_line_busy_q),

@@ -128,7 +128,7 @@ module hb_iocb
   logic           [  NUM_PORTS-1:0]                reg_all_port_enable_q;
   logic           [  NUM_PORTS-1:0]                reg_ing_quiesce_q;
   logic           [NUM_WINDOWS-1:0]                reg_lb_close_windows_q;
-  logic                                            reg_ace_drain_q;
+  logic                                            reg_all_drain_q;
   ace_limits_t                                     reg_ace_limits_q;
   evict_cfg_t                                      reg_lb_evict_cfg_q;
   logic           [  NUM_PORTS-1:0]                reg_trk_drop_clear_q;
@@ -249,7 +249,7 @@ module hb_iocb
       .reg_all_port_enable_q (reg_all_port_enable_q),
       .reg_ing_quiesce_q     (reg_ing_quiesce_q),
       .reg_lb_close_windows_q(reg_lb_close_windows_q),
-      .reg_ace_drain_q       (reg_ace_drain_q),
+      .reg_all_drain_q       (reg_all_drain_q),
       .reg_ace_limits_q      (reg_ace_limits_q),
       .reg_lb_evict_cfg_q    (reg_lb_evict_cfg_q),
       .reg_trk_drop_clear_q  (reg_trk_drop_clear_q),
@@ -412,7 +412,7 @@ module hb_iocb
       .rdp_lb_line_close_s0    (rdp_lb_line_close_s0),
       .rdp_lb_wait_q           (rdp_lb_wait_q),
       .reg_lb_close_windows_q  (reg_lb_close_windows_q),
-      .reg_lb_drain_q          (reg_ace_drain_q),
+      .reg_all_drain_q         (reg_all_drain_q),
       .reg_lb_evict_cfg_q      (reg_lb_evict_cfg_q),
       .lb_reg_window_busy_s0   (lb_reg_window_busy_s0),
       .lb_reg_err_q            (lb_reg_err_q),
@@ -490,7 +490,7 @@ module hb_iocb
       .rdp_ace_own_hold_s0     (rdp_ace_own_hold_s0),
       .rdp_ace_wr_hold_s0      (rdp_ace_wr_hold_s0),
       .reg_ace_limits_q        (reg_ace_limits_q),
-      .reg_ace_drain_q         (reg_ace_drain_q),
+      .reg_all_drain_q         (reg_all_drain_q),
       .ace_reg_err_q           (ace_reg_err_q),
       .ace_reg_err_count_q     (ace_reg_err_count_q)
   );

@@ -23,6 +23,11 @@ package hb_lb_pkg;
 
   typedef line_state_e [NUM_LINES-1:0] line_state_vec_t;
 
+  // WRITE REQUEST CLASSES
+  localparam int unsigned WR_CLASS_WB = 0;  // WriteBack and Evict
+  localparam int unsigned WR_CLASS_NC = 1;  // WriteNoSnoop
+  localparam int unsigned WR_CLASS_COUNT = 2;
+
   // FIXED AT ALLOCATION
   typedef struct packed {
     logic [LINE_ADDR_W-1:0] line_addr;

@@ -79,7 +79,7 @@ module hb_line_buffer
 
     // REGISTERS
     input  logic       [NUM_WINDOWS-1:0] reg_lb_close_windows_q,
-    input  logic                         reg_lb_drain_q,
+    input  logic                         reg_all_drain_q,
     input  evict_cfg_t                   reg_lb_evict_cfg_q,
     output logic                         lb_reg_window_busy_s0,
     output err_event_t                   lb_reg_err_q,
@@ -243,13 +243,19 @@ module hb_line_buffer
       && !(wrq_out_valid_q && (lb_ace_wr_q.line == wrq_head_line_s0))
       && !line_snoop_steal_s0[wrq_head_line_s0];
 
-  // WriteNoSnoop lines form the second class, which goes first during a
+  // WriteNoSnoop lines form their own class, which goes first during a
   // drain so that a chain of non-coherent round trips never queues behind
   // the WriteBacks of closed lines. W follows AW order in the engine.
-  logic [1:0][NUM_LINES-1:0] wrq_want_s0;
+  logic [WR_CLASS_COUNT-1:0][NUM_LINES-1:0] wrq_want_s0;
+  logic [WR_CLASS_COUNT-1:0]                wrq_first_s0;
 
-  assign wrq_want_s0[0] = evict_wrq_wb_want_s0 & ~line_snoop_steal_s0;
-  assign wrq_want_s0[1] = evict_wrq_nc_want_s0;
+  assign wrq_want_s0[WR_CLASS_WB] = evict_wrq_wb_want_s0 & ~line_snoop_steal_s0;
+  assign wrq_want_s0[WR_CLASS_NC] = evict_wrq_nc_want_s0;
+
+  always_comb begin
+    wrq_first_s0              = '0;
+    wrq_first_s0[WR_CLASS_NC] = reg_all_drain_q;
+  end
 
   always_comb begin
     wrq_head_req_s0.line = wrq_head_line_s0;
@@ -284,13 +290,13 @@ module hb_line_buffer
 
   hb_lb_queue #(
       .PAYLOAD_W  ($bits(wr_req_t)),
-      .NUM_CLASSES(2)
+      .NUM_CLASSES(WR_CLASS_COUNT)
   ) u_wr_queue (
       .clk            (clk),
       .rst_n          (rst_n),
       .want_s0        (wrq_want_s0),
       .push_s0        (wrq_line_push_s0),
-      .first_s0       ({reg_lb_drain_q, 1'b0}),
+      .first_s0       (wrq_first_s0),
       .head_line_s0   (wrq_head_line_s0),
       .head_live_s0   (wrq_head_live_s0),
       .head_hold_s0   (1'b0),

@@ -25,7 +25,7 @@ module hb_regs_apply
     output logic          [  NUM_PORTS-1:0] reg_ing_quiesce_q,
     output logic          [    EPOCH_W-1:0] reg_all_epoch_q,
     output logic          [NUM_WINDOWS-1:0] reg_lb_close_windows_q,
-    output logic                            reg_ace_drain_q,
+    output logic                            reg_all_drain_q,
 
     // DRAIN STATUS
     input logic [NUM_PORTS-1:0] ing_reg_port_idle_s0,
@@ -203,9 +203,9 @@ module hb_regs_apply
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reg_ace_drain_q <= 1'b0;
+      reg_all_drain_q <= 1'b0;
     end else if (enter_drain_s0 || clear_apply_s0) begin
-      reg_ace_drain_q <= !clear_apply_s0;
+      reg_all_drain_q <= !clear_apply_s0;
     end
   end
 

@@ -29,7 +29,7 @@ module hb_line_buffer_checker
     input wr_req_t lb_ace_wr_q,
     input logic ace_lb_wr_ready_s0,
     input logic wrq_load_s0,
-    input logic [1:0] wrq_class_valid_s0,
+    input logic [WR_CLASS_COUNT-1:0] wrq_class_valid_s0,
     input logic [NUM_LINES-1:0] line_all_wr_taken_q,
     input logic [NUM_LINES-1:0] line_all_rd_close_q,
     input logic ace_lb_fill_valid_q,
@@ -63,7 +63,7 @@ module hb_line_buffer_checker
     input logic [NUM_LINES-1:0] lb_ace_rack_ok_s0,
 
     input logic [NUM_WINDOWS-1:0] reg_lb_close_windows_q,
-    input logic                   reg_lb_drain_q,
+    input logic                   reg_all_drain_q,
 
     // verilator lint_off UNUSEDSIGNAL
     input err_event_t lb_reg_err_q,       // valid and code only
@@ -275,12 +275,13 @@ module hb_line_buffer_checker
 
   wns_first_in_drain_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (reg_lb_drain_q && wrq_load_s0 && nc_queued_s0)
+      (reg_all_drain_q && wrq_load_s0 && nc_queued_s0)
       |=> (lb_ace_wr_q.op == WR_WRITE_NO_SNOOP));
 
   wns_ahead_of_writeback_c :
   cover property (@(posedge clk) disable iff (!rst_n)
-      reg_lb_drain_q && wrq_load_s0 && (wrq_class_valid_s0 == 2'b11));
+      reg_all_drain_q && wrq_load_s0
+      && wrq_class_valid_s0[WR_CLASS_WB] && wrq_class_valid_s0[WR_CLASS_NC]);
 
   // EVICTION HOLD-BACK
   // A coherent piece waiting in allocation that hits a coherent line holds
@@ -441,7 +442,7 @@ bind hb_line_buffer hb_line_buffer_checker u_hb_line_buffer_checker (
     .line_all_span_q         (line_all_span_q),
     .lb_ace_rack_ok_s0       (lb_ace_rack_ok_s0),
     .reg_lb_close_windows_q  (reg_lb_close_windows_q),
-    .reg_lb_drain_q          (reg_lb_drain_q),
+    .reg_all_drain_q         (reg_all_drain_q),
     .lb_reg_err_q            (lb_reg_err_q),
     .lb_reg_err_count_q      (lb_reg_err_count_q),
     .line_all_strb_q         (line_all_strb_q),

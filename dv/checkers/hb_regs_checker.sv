@@ -25,7 +25,7 @@ module hb_regs_checker
     input logic          [  NUM_PORTS-1:0] reg_ing_quiesce_q,
     input logic          [    EPOCH_W-1:0] reg_all_epoch_q,
     input logic          [NUM_WINDOWS-1:0] reg_lb_close_windows_q,
-    input logic                            reg_ace_drain_q,
+    input logic                            reg_all_drain_q,
 
     input window_table_t                 shadow_windows_q,
     input logic          [NUM_PORTS-1:0] shadow_port_enable_q,
@@ -134,7 +134,7 @@ module hb_regs_checker
 
   drain_in_apply_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (reg_ace_drain_q || (reg_lb_close_windows_q != '0)) |-> apply_busy_s0);
+      (reg_all_drain_q || (reg_lb_close_windows_q != '0)) |-> apply_busy_s0);
 
   shadow_frozen_a :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -151,7 +151,7 @@ module hb_regs_checker
   ) || $past(
       apply_reject_s0
   ) |-> (!apply_busy_s0 && (apply_affected_q == '0) && (reg_lb_close_windows_q == '0) &&
-         !reg_ace_drain_q && (apply_drain_cycles_q == '0) && (reg_ing_quiesce_q == quiesce_cmd_q)));
+         !reg_all_drain_q && (apply_drain_cycles_q == '0) && (reg_ing_quiesce_q == quiesce_cmd_q)));
 
   // CLOSE MASK
   localparam int unsigned CLOSE_DELAY_MAX = 64;
@@ -253,7 +253,7 @@ bind hb_regs hb_regs_checker #(
     .reg_ing_quiesce_q     (reg_ing_quiesce_q),
     .reg_all_epoch_q       (reg_all_epoch_q),
     .reg_lb_close_windows_q(reg_lb_close_windows_q),
-    .reg_ace_drain_q       (reg_ace_drain_q),
+    .reg_all_drain_q       (reg_all_drain_q),
     .shadow_windows_q      (shadow_windows_q),
     .shadow_port_enable_q  (shadow_port_enable_q),
     .quiesce_cmd_q         (quiesce_cmd_q),

@@ -32,7 +32,7 @@ module hb_apply_bound_formal
   logic          [  NUM_PORTS-1:0] reg_ing_quiesce_q;
   logic          [    EPOCH_W-1:0] reg_all_epoch_q;
   logic          [NUM_WINDOWS-1:0] reg_lb_close_windows_q;
-  logic                            reg_ace_drain_q;
+  logic                            reg_all_drain_q;
 
   // HARNESS STATE
   logic                            init_q = 1'b1;
@@ -66,7 +66,7 @@ module hb_apply_bound_formal
       .reg_ing_quiesce_q     (reg_ing_quiesce_q),
       .reg_all_epoch_q       (reg_all_epoch_q),
       .reg_lb_close_windows_q(reg_lb_close_windows_q),
-      .reg_ace_drain_q       (reg_ace_drain_q),
+      .reg_all_drain_q       (reg_all_drain_q),
       .ing_reg_port_idle_s0  (ing_reg_port_idle_s0),
       .trk_reg_port_busy_s0  (trk_reg_port_busy_s0),
       .rdp_reg_port_busy_s0  (rdp_reg_port_busy_s0),

@@ -60,7 +60,7 @@ interface tb_lb_if
   logic           [  NUM_LINES-1:0] rdp_lb_line_close_s0;
   line_addr_vec_t                   lb_rdp_line_addr_q;
   logic           [NUM_WINDOWS-1:0] reg_lb_close_windows_q;
-  logic                             reg_lb_drain_q;
+  logic                             reg_all_drain_q;
   evict_cfg_t                       reg_lb_evict_cfg_q;
   logic                             lb_reg_window_busy_s0;
   err_event_t                       lb_reg_err_q;

@@ -78,7 +78,7 @@ module tb_line_buffer;
       .rdp_lb_line_close_s0    (vif.rdp_lb_line_close_s0),
       .rdp_lb_wait_q           ('0),
       .reg_lb_close_windows_q  (vif.reg_lb_close_windows_q),
-      .reg_lb_drain_q          (vif.reg_lb_drain_q),
+      .reg_all_drain_q         (vif.reg_all_drain_q),
       .reg_lb_evict_cfg_q      (vif.reg_lb_evict_cfg_q),
       .lb_reg_window_busy_s0   (vif.lb_reg_window_busy_s0),
       .lb_reg_err_q            (vif.lb_reg_err_q),

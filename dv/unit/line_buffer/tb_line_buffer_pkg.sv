@@ -666,7 +666,7 @@ package tb_line_buffer_pkg;
       vif.reg_lb_close_windows_q = close_windows;
       vif.reg_lb_evict_cfg_q = cfg;
       if (drain_rng.chance(drain_flip_pct)) drain = !drain;
-      vif.reg_lb_drain_q = drain;
+      vif.reg_all_drain_q = drain;
 
       // read path stand-in: a read of the line waits from its ownership until its release
       rd_close = '0;
@@ -1516,7 +1516,7 @@ package tb_line_buffer_pkg;
       vif.ace_lb_own_ready_s0 = 1'b0;
       vif.ace_lb_wr_ready_s0 = 1'b0;
       vif.reg_lb_close_windows_q = '0;
-      vif.reg_lb_drain_q = 1'b0;
+      vif.reg_all_drain_q = 1'b0;
       vif.rdp_lb_line_close_s0 = '0;
       vif.reg_lb_evict_cfg_q = cfg;
       vif.trk_lb_line_head_s0 = '0;
