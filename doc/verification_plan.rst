@@ -1032,7 +1032,8 @@ there is a testbench fault. The main unit invariants are:
 
 * ingress: owed beats and placed-ahead beats within their caps, held
   outputs stable until taken, at most ``BQ_DEPTH`` B entries reserved,
-  and the live piece counts of the entries consistent
+  the live piece counts of the entries consistent, and no non-coherent
+  burst leaving decode while ``NC_BURSTS_MAX`` are counted
 * bursts: a device B only once its burst has had as many pieces placed as
   the AW makes (none for an error burst) and all of them have retired, with
   no piece beyond that count and the last one marked last. The checker
