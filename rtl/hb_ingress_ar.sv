@@ -41,6 +41,7 @@ module hb_ingress_ar
   logic    dec_full_d;
   logic    dec_leave_s0;
   logic    ar_ready_q;
+  logic    ar_ready_en_s0;
   logic    ar_accept_s0;
   rd_req_t rd_req_s0;
 
@@ -58,6 +59,10 @@ module hb_ingress_ar
     dev_req_s0.burst = axi_burst_e'(dev_arburst);
   end
 
+  // The ready flop drops on an accept and, while low, follows the decode register, which
+  // also opens it in the first cycle after reset.
+  assign ar_ready_en_s0 = ar_accept_s0 || !ar_ready_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_full_q <= 1'b0;
@@ -65,7 +70,7 @@ module hb_ingress_ar
       ar_ready_q <= 1'b0;
     end else begin
       dec_full_q <= dec_full_d;
-      ar_ready_q <= !dec_full_d;
+      if (ar_ready_en_s0) ar_ready_q <= !dec_full_d;
       if (ar_accept_s0) dec_req_q <= dev_req_s0;
     end
   end

@@ -60,6 +60,7 @@ module hb_ingress_aw
   logic                         aw_ready_d;
   logic                         len_known_s0;
   logic signed [OWED_CNT_W-1:0] owed_d;
+  logic                         owed_en_s0;
   logic signed [  OWED_CNT_W:0] owed_ext_s0;
   logic signed [  OWED_CNT_W:0] owed_with_next_s0;
   logic        [   BEATS_W-1:0] accept_beats_s0;
@@ -181,13 +182,15 @@ module hb_ingress_aw
   assign aw_ready_d = !dec_full_d && bq_aw_room_s0 && (nc_count_d < NC_CNT_W'(NC_BURSTS_MAX)) &&
       ((owed_d <= 0) || (len_known_s0 && (owed_with_next_s0 <= OWED_LIMIT)));
 
+  assign owed_en_s0 = aw_accept_s0 || wc_aw_beat_in_s0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_port_owed_q <= '0;
       aw_ready_q     <= 1'b0;
     end else begin
-      aw_port_owed_q <= owed_d;
-      aw_ready_q     <= aw_ready_d;
+      if (owed_en_s0) aw_port_owed_q <= owed_d;
+      aw_ready_q <= aw_ready_d;
     end
   end
 

@@ -55,6 +55,7 @@ module hb_ingress_piece
   logic                       gen_load_s0;
   logic   [       PEND_W-1:0] pend_q;
   logic   [       PEND_W-1:0] pend_d;
+  logic                       pend_en_s0;
 
   function automatic logic cap_ok(input logic [PEND_W-1:0] pend,
                                   input logic [PIECE_BEATS_W-1:0] beats);
@@ -130,10 +131,12 @@ module hb_ingress_piece
   assign pend_d = pend_q + (piece_take_s0 ? PEND_W'(piece_beats_q) : '0)
       - PEND_W'(wc_pg_beat_done_s0);
 
+  assign pend_en_s0 = piece_take_s0 || wc_pg_beat_done_s0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_q <= '0;
-    end else begin
+    end else if (pend_en_s0) begin
       pend_q <= pend_d;
     end
   end

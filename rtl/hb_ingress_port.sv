@@ -292,13 +292,17 @@ module hb_ingress_port
   );
 
   // ERROR LOG
+  logic err_en_s0;
+
+  assign err_en_s0 = wc_err_s0.valid || aw_err_s0.valid || ar_err_s0.valid || ing_reg_err_q.valid;
+
   // One record per cycle leaves the port, with W path events first. The
   // count carries every event of the cycle, so a discarded record is still
   // counted.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_reg_err_q <= '0;
-    end else begin
+    end else if (err_en_s0) begin
       if (wc_err_s0.valid) ing_reg_err_q <= wc_err_s0;
       else if (aw_err_s0.valid) ing_reg_err_q <= aw_err_s0;
       else ing_reg_err_q <= ar_err_s0;
@@ -308,7 +312,7 @@ module hb_ingress_port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_reg_err_count_q <= '0;
-    end else begin
+    end else if (err_en_s0) begin
       ing_reg_err_count_q <= ERR_INC_W'(wc_err_s0.valid) + ERR_INC_W'(aw_err_s0.valid) +
           ERR_INC_W'(ar_err_s0.valid);
     end
