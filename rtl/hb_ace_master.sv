@@ -193,22 +193,24 @@ module hb_ace_master
   );
 
   // ERROR MERGE
+  logic err_en_s0;
+
+  assign err_en_s0 = acr_ace_err_s0.valid || acw_ace_err_s0.valid || ace_reg_err_q.valid;
+
   // R and B errors can come in the same cycle. The count carries both, and
   // the record of the B error is kept.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ace_reg_err_q <= '0;
-    end else if (acw_ace_err_s0.valid) begin
-      ace_reg_err_q <= acw_ace_err_s0;
-    end else begin
-      ace_reg_err_q <= acr_ace_err_s0;
+    end else if (err_en_s0) begin
+      ace_reg_err_q <= acw_ace_err_s0.valid ? acw_ace_err_s0 : acr_ace_err_s0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ace_reg_err_count_q <= '0;
-    end else begin
+    end else if (err_en_s0) begin
       ace_reg_err_count_q <= ERR_INC_W'(acr_ace_err_s0.valid) + ERR_INC_W'(acw_ace_err_s0.valid);
     end
   end
