@@ -454,11 +454,25 @@ module hb_lb_state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lb_trk_commit_ok_q <= '0;
-      lb_trk_line_err_q  <= '0;
-      lb_trk_owned_set_q <= '0;
     end else begin
       lb_trk_commit_ok_q <= snp_lb_freeze_s0 ? '0 : commit_ok_d_s0;
-      lb_trk_line_err_q  <= own_err_s0 | nc_err_s0;
+    end
+  end
+
+  // Line errors and ownership grants are one-cycle events.
+  logic [NUM_LINES-1:0] line_err_d_s0;
+  logic                 line_event_en_s0;
+
+  assign line_err_d_s0 = own_err_s0 | nc_err_s0;
+  assign line_event_en_s0 = ((line_err_d_s0 | owned_set_d_s0) != '0)
+      || ((lb_trk_line_err_q | lb_trk_owned_set_q) != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_trk_line_err_q  <= '0;
+      lb_trk_owned_set_q <= '0;
+    end else if (line_event_en_s0) begin
+      lb_trk_line_err_q  <= line_err_d_s0;
       lb_trk_owned_set_q <= owned_set_d_s0;
     end
   end
@@ -490,6 +504,7 @@ module hb_lb_state
   logic                         fatal_out_s0;
   err_event_t                   err_d_s0;
   err_count_t                   err_count_d_s0;
+  logic                         err_en_s0;
 
   assign own_err_any_s0  = (own_err_s0 != '0);
   assign wr_err_any_s0   = ((nc_err_s0 | wb_err_s0) != '0);
@@ -516,6 +531,7 @@ module hb_lb_state
 
   assign err_count_d_s0 = ERR_INC_W'(own_err_any_s0) + ERR_INC_W'(wr_err_any_s0) +
       ERR_INC_W'(fatal_out_s0);
+  assign err_en_s0 = err_d_s0.valid || lb_reg_err_q.valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -523,8 +539,10 @@ module hb_lb_state
       lb_reg_err_count_q <= '0;
       fatal_logged_q     <= 1'b0;
     end else begin
-      lb_reg_err_q       <= err_d_s0;
-      lb_reg_err_count_q <= err_count_d_s0;
+      if (err_en_s0) begin
+        lb_reg_err_q       <= err_d_s0;
+        lb_reg_err_count_q <= err_count_d_s0;
+      end
       if (fatal_out_s0) fatal_logged_q <= 1'b1;
     end
   end
