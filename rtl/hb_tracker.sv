@@ -107,6 +107,7 @@ module hb_tracker
   trk_vec_t                                    live_next_s0;
   logic                                        free_valid_d;
   logic       [TRK_IDX_W-1:0]                  free_idx_d;
+  logic                                        free_en_s0;
   err_event_t                                  err_d;
   logic                                        err_en_s0;
 
@@ -349,12 +350,13 @@ module hb_tracker
   assign live_next_s0 = (live_s0 & ~retire_onehot_s0) | alloc_onehot_s0;
   assign free_valid_d = ~&live_next_s0;
   assign free_idx_d   = trk_lowest_set(~live_next_s0);
+  assign free_en_s0   = (alloc_onehot_s0 | retire_onehot_s0) != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_lb_free_valid_q <= 1'b1;
       trk_lb_free_idx_q   <= '0;
-    end else begin
+    end else if (free_en_s0) begin
       trk_lb_free_valid_q <= free_valid_d;
       trk_lb_free_idx_q   <= free_idx_d;
     end
