@@ -171,14 +171,22 @@ module hb_read_path
   // WAITING READS
   // A read that found its line held keeps the address closed to new lines
   // until it is issued, so rotating writes cannot take the line again first.
+  logic [NUM_PORTS-1:0] wait_valid_d_s0;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      wait_valid_d_s0[p] = bus_piece_s0[p] && !grant_s0[p]
+          && (hazard_s0[p] || rdp_lb_wait_q[p].valid);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rdp_lb_wait_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        rdp_lb_wait_q[p].valid <= bus_piece_s0[p] && !grant_s0[p]
-            && (hazard_s0[p] || rdp_lb_wait_q[p].valid);
-        rdp_lb_wait_q[p].line_addr <= split_piece_s0[p].line_addr;
+        rdp_lb_wait_q[p].valid <= wait_valid_d_s0[p];
+        if (wait_valid_d_s0[p]) rdp_lb_wait_q[p].line_addr <= split_piece_s0[p].line_addr;
       end
     end
   end
@@ -363,7 +371,7 @@ module hb_read_path
         if (alloc_here_s0) begin
           slot_all_piece_q[s] <= alloc_piece_s0;
           slot_dep_q[s]       <= same_stream_s0;
-        end else begin
+        end else if ((slot_dep_q[s] & done_s0) != '0) begin
           slot_dep_q[s] <= slot_dep_q[s] & ~done_s0;
         end
 
@@ -416,15 +424,17 @@ module hb_read_path
   logic fatal_logged_q;
   logic fatal_new_s0;
   logic resp_err_s0;
+  logic err_en_s0;
 
   assign fatal_new_s0 = (out_fatal_s0 != '0) && !fatal_logged_q;
   assign resp_err_s0  = beat_ok_s0 && ace_rdp_r_q.resp[1];
+  assign err_en_s0    = fatal_new_s0 || resp_err_s0 || rdp_reg_err_q.valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rdp_reg_err_q  <= '0;
       fatal_logged_q <= 1'b0;
-    end else begin
+    end else if (err_en_s0) begin
       rdp_reg_err_q <= '0;
       if (fatal_new_s0) begin
         rdp_reg_err_q.valid <= 1'b1;
@@ -443,7 +453,7 @@ module hb_read_path
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rdp_reg_err_count_q <= '0;
-    end else begin
+    end else if (err_en_s0) begin
       rdp_reg_err_count_q <= ERR_INC_W'(fatal_new_s0) + ERR_INC_W'(resp_err_s0);
     end
   end
