@@ -170,6 +170,8 @@ module hb_regs
   irq_bits_t                           irq_enable_d;
   irq_bits_t                           irq_set_s0;
   irq_bits_t                           irq_clear_s0;
+  logic                                irq_status_en_s0;
+  logic                                irq_enable_en_s0;
 
   logic                                apply_start_s0;
   logic                                apply_busy_s0;
@@ -466,20 +468,24 @@ module hb_regs
     // A cause in the same cycle as its clear stays pending
     irq_status_d = (irq_status_q & ~irq_clear_s0) | irq_set_s0;
     irq_enable_d = irq_enable_q;
-    if (write_ok_s0 && (access_sel_s0 == SEL_IRQ_ENABLE) && apb_pstrb[0]) begin
+    if (irq_enable_en_s0) begin
       irq_enable_d = apb_pwdata[IRQ_W-1:0];
     end
   end
 
+  assign irq_status_en_s0 = (irq_set_s0 != '0) || (irq_clear_s0 != '0);
+  assign irq_enable_en_s0 = write_ok_s0 && (access_sel_s0 == SEL_IRQ_ENABLE) && apb_pstrb[0];
+
+  // The line is a function of status and enable, so it loads only with them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_status_q <= '0;
       irq_enable_q <= '0;
       irq          <= 1'b0;
     end else begin
-      irq_status_q <= irq_status_d;
-      irq_enable_q <= irq_enable_d;
-      irq          <= |(irq_status_d & irq_enable_d);
+      if (irq_status_en_s0) irq_status_q <= irq_status_d;
+      if (irq_enable_en_s0) irq_enable_q <= irq_enable_d;
+      if (irq_status_en_s0 || irq_enable_en_s0) irq <= |(irq_status_d & irq_enable_d);
     end
   end
 

@@ -224,13 +224,14 @@ module hb_regs_apply
   assign apply_quiesce_d = (clear_apply_s0 || (state_d != APPLY_DRAIN && state_d != APPLY_RESUME &&
                                                state_d != APPLY_FATAL)) ? '0 : affected_q;
 
+  // The port quiesce mask changes only on a command write or during an apply.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quiesce_cmd_q     <= '0;
       reg_ing_quiesce_q <= '0;
     end else begin
-      quiesce_cmd_q     <= quiesce_cmd_d;
-      reg_ing_quiesce_q <= quiesce_cmd_d | apply_quiesce_d;
+      if (quiesce_write_s0) quiesce_cmd_q <= quiesce_cmd_d;
+      if (quiesce_write_s0 || apply_busy_s0) reg_ing_quiesce_q <= quiesce_cmd_d | apply_quiesce_d;
     end
   end
 
@@ -274,7 +275,7 @@ module hb_regs_apply
         apply_aborted_q <= timeout_s0;
       end
       apply_done_q <= switch_s0 || reject_s0 || timeout_s0;
-      apply_err_q  <= apply_err_d;
+      if (apply_err_d.valid || apply_err_q.valid) apply_err_q <= apply_err_d;
     end
   end
 
