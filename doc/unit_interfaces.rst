@@ -331,7 +331,8 @@ Every unit reports errors on a record (``err_event_t``) and, where it can
 find more than one event in a cycle, a count (``ERR_INC_W`` bits) registered
 with it. The record is valid exactly when the count is not zero, and a
 count above one means that records were discarded. The register unit takes
-the count of a unit without a count output from the record's ``valid``.
+the count of a unit without a count output from the record's ``valid``. The
+other fields of a record are defined only while it is valid.
 
 .. list-table::
    :header-rows: 1
