@@ -11,8 +11,12 @@ package hb_tb_pkg;
 
   // PORT WIDTHS
   localparam int TB_PORTS = 2;
+`ifdef HB_AXI_ID_W
+  localparam int TB_AXI_ID_W = `HB_AXI_ID_W;  // reduced builds set it, as for the RTL
+`else
   localparam int TB_AXI_ID_W = 4;
-  localparam int TB_AXI_IDS = 16;
+`endif
+  localparam int TB_AXI_IDS = 2 ** TB_AXI_ID_W;
   localparam int TB_ADDR_W = 32;
   localparam int TB_AXI_DATA_W = 64;
   localparam int TB_AXI_STRB_W = 8;
