@@ -1354,8 +1354,11 @@ Gate level
 ``make gate`` (``dv/gate/gate.sh``) runs outside CI on the netlist of the
 layout build, at the reduced sizes of ``syn/config.mk``. Started from X in
 Icarus, the netlist must leave reset with every control output known, and
-the top-level test ``smoke`` (``GATE_TEST`` selects another) must pass on
-the netlist in Verilator. The README says which netlist was last checked.
+every valid and ready output must be low in reset, already before the first
+clock edge, and in the first release cycle. The top-level test ``smoke``
+(``GATE_TEST`` selects another test that writes) must pass on the netlist in
+Verilator with every flop starting at 1, and its memory check must compare
+at least one byte. The README says which netlist was last checked.
 
 CI
 --

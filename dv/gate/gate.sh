@@ -3,7 +3,7 @@
 set -euo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
-netlist=$(realpath "${1:-$root/build/pnr/results/ihp-sg13g2/hb_iocb/base/6_final.v}")
+netlist=$(realpath -m "${1:-$root/build/pnr/results/ihp-sg13g2/hb_iocb/base/6_final.v}")
 test_name=${GATE_TEST:-smoke}
 seed=${GATE_SEED:-1}
 jobs=${JOBS:-2}
@@ -13,58 +13,84 @@ sram=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram
 macro=RM_IHPSG13_2P_256x32_c2_bm_bist
 sram_models=("$sram/verilog/$macro.v" "$sram/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v")
 read -r -a size_defines <<< "$(sed -n 's/^HB_REDUCED_DEFINES *:= *//p' "$root/syn/config.mk")"
+define_args=("${size_defines[@]/#/-D}")
+export TMPDIR=/tmp
 
-if [[ ! -f $netlist ]]; then
-  echo "gate: FAIL, no netlist at $netlist"
+fail() {
+  echo "gate: FAIL, $*"
   exit 1
-fi
-if [[ ${#size_defines[@]} -eq 0 ]]; then
-  echo "gate: FAIL, no reduced sizes in syn/config.mk"
-  exit 1
-fi
+}
+
+[[ -f $netlist ]] || fail "no netlist at $netlist"
+[[ ${#size_defines[@]} -gt 0 ]] || fail "no reduced sizes in syn/config.mk"
 mkdir -p "$work"
 cd "$root"
 
 # RESET FROM X
 # The PDK cell models start every flop at X. FUNCTIONAL selects the macro
-# model without timing checks.
-iverilog -g2012 -gno-specify -DFUNCTIONAL -s tb_gate_reset -o "$work/reset.vvp" \
-  "$stdcell/verilog/sg13g2_udp.v" "$stdcell/verilog/sg13g2_stdcell.v" "${sram_models[@]}" \
-  "$netlist" dv/gate/tb_gate_reset.v
-vvp -n "$work/reset.vvp" > "$work/reset.log"
-grep '^FAIL\|^gate reset' "$work/reset.log" | head -20
-if ! grep -q '^gate reset: PASS' "$work/reset.log" || grep -q '^FAIL' "$work/reset.log"; then
-  echo "gate: FAIL, reset from X (log $work/reset.log)"
-  exit 1
+# model without timing checks. The testbench takes the AXI ID width from the
+# size defines.
+iverilog -g2012 -gno-specify -DFUNCTIONAL "${define_args[@]}" -s tb_gate_reset \
+  -o "$work/reset.vvp" "$stdcell/verilog/sg13g2_udp.v" "$stdcell/verilog/sg13g2_stdcell.v" \
+  "${sram_models[@]}" "$netlist" dv/gate/tb_gate_reset.v > "$work/reset_build.log" 2>&1 ||
+  { tail -20 "$work/reset_build.log"; fail "reset testbench build"; }
+if grep -q 'tb_gate_reset\.v.*expects' "$work/reset_build.log"; then
+  grep -A1 'tb_gate_reset\.v.*expects' "$work/reset_build.log" | head -10
+  fail "port width mismatch between the reset testbench and the netlist"
+fi
+rc=0
+timeout 1800 vvp -n "$work/reset.vvp" > "$work/reset.log" 2>&1 || rc=$?
+grep '^FAIL\|^gate reset' "$work/reset.log" | head -20 || true
+if [[ $rc -ne 0 ]] || ! grep -q '^gate reset: PASS' "$work/reset.log" ||
+  grep -q '^FAIL' "$work/reset.log"; then
+  fail "reset from X (exit $rc, log $work/reset.log)"
 fi
 
 # CELL MODELS FOR VERILATOR
 # Verilator takes no UDPs, so Yosys rebuilds every cell from its Liberty
 # function and flattens the netlist into plain logic. The macro stays a
-# black box and gets its own model.
+# black box and gets its own model. The layout build keeps its hierarchy and
+# marks every unit keep_hierarchy, which flatten obeys, so the mark is
+# removed first. No standard cell may survive the flatten, since a cell
+# without a model would leave its outputs undriven.
 yosys -q -l "$work/flatten.log" -p "
   read_liberty -ignore_miss_func $stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
   read_liberty -lib $sram/lib/${macro}_typ_1p20V_25C.lib
   read_verilog $netlist
   hierarchy -check -top hb_iocb
+  setattr -mod -unset keep_hierarchy
   flatten
-  write_verilog -noattr $work/hb_iocb_flat.v"
+  select -assert-none hb_iocb/t:sg13g2_*
+  select -assert-min 1 hb_iocb/t:$macro
+  write_verilog -noattr $work/hb_iocb_flat.v" ||
+  { tail -20 "$work/flatten.log"; fail "Yosys flatten of the netlist"; }
 
 # TOP-LEVEL TEST
 # Only the port checkers are bound, since the netlist has no inner modules.
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+# Width and missing pin warnings stay on, to catch a port that changed.
+verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wwarn-WIDTH -Wwarn-PINMISSING \
   --x-initial unique --x-assign unique -j "$jobs" -O2 -CFLAGS -O1 \
-  -DHB_GATE -DFUNCTIONAL "${size_defines[@]/#/-D}" \
+  -DHB_GATE -DFUNCTIONAL "${define_args[@]}" \
   -f dv/gate/tb_gate.f "${sram_models[@]}" "$work/hb_iocb_flat.v" \
   --top-module tb_top -Mdir "$work/tb" -o tb_top > "$work/tb_build.log" 2>&1 ||
-  { tail -30 "$work/tb_build.log"; echo "gate: FAIL, testbench build"; exit 1; }
-rc=0
-timeout 1800 "$work/tb/tb_top" +TEST="$test_name" +SEED="$seed" +verilator+rand+reset+2 \
-  +verilator+seed+"$seed" > "$work/test_$test_name.log" 2>&1 || rc=$?
-tail -5 "$work/test_$test_name.log"
-if [[ $rc -ne 0 ]] || ! grep -q "^TEST PASSED $test_name" "$work/test_$test_name.log" ||
-  grep -q '^TEST FAILED' "$work/test_$test_name.log"; then
-  echo "gate: FAIL, $test_name seed $seed on the netlist (exit $rc, log $work/test_$test_name.log)"
-  exit 1
+  { tail -30 "$work/tb_build.log"; fail "testbench build"; }
+port_warnings='PINMISSING.*tb_top\.sv\|tb_top\.sv.*Operator PIN'
+if grep -q "$port_warnings" "$work/tb_build.log"; then
+  grep "$port_warnings" "$work/tb_build.log" | head -10
+  fail "port mismatch between the testbench and the netlist"
 fi
-echo "gate: PASS, reset from X and $test_name seed $seed on $(basename "$netlist")"
+
+# Every flop starts at 1, so that the synchronizer output falls with rst_n.
+# The cell models reset on an edge, and one that started low would leave the
+# flops behind it uncleared until the first clock edge, where the port
+# checkers fail. The memory check must have compared at least one byte.
+rc=0
+timeout 1800 "$work/tb/tb_top" +TEST="$test_name" +SEED="$seed" +verilator+rand+reset+1 \
+  > "$work/test_$test_name.log" 2>&1 || rc=$?
+tail -5 "$work/test_$test_name.log"
+compared=$(sed -n 's/^memory check: \([0-9]*\) bytes compared.*/\1/p' "$work/test_$test_name.log" | tail -1)
+if [[ $rc -ne 0 ]] || ! grep -q "^TEST PASSED $test_name" "$work/test_$test_name.log" ||
+  grep -q '^TEST FAILED' "$work/test_$test_name.log" || [[ ${compared:-0} -eq 0 ]]; then
+  fail "$test_name seed $seed on the netlist (exit $rc, ${compared:-no} bytes compared, log $work/test_$test_name.log)"
+fi
+echo "gate: PASS, reset from X and $test_name seed $seed ($compared bytes compared) on $(basename "$netlist") in $SECONDS s"

@@ -1,16 +1,23 @@
 `timescale 1ns / 1ps
 
+// The layout build sets the AXI ID width on the command line, as for the RTL
+`ifndef HB_AXI_ID_W
+`define HB_AXI_ID_W 4
+`endif
+
 module tb_gate_reset;
 
   localparam integer ResetCycles = 8;
   localparam integer CheckCycles = 64;
+  localparam integer QuietCycles = 1;  // sampled release cycles with valid and ready still low
+  localparam integer IdBits = 2 * `HB_AXI_ID_W;
 
   reg clk;
   reg rst_n;
 
   // DEVICE PORT INPUTS
   reg [1:0] dev_awvalid;
-  reg [7:0] dev_awid;
+  reg [IdBits-1:0] dev_awid;
   reg [63:0] dev_awaddr;
   reg [15:0] dev_awlen;
   reg [5:0] dev_awsize;
@@ -24,7 +31,7 @@ module tb_gate_reset;
   reg [1:0] dev_wlast;
   reg [1:0] dev_bready;
   reg [1:0] dev_arvalid;
-  reg [7:0] dev_arid;
+  reg [IdBits-1:0] dev_arid;
   reg [63:0] dev_araddr;
   reg [15:0] dev_arlen;
   reg [5:0] dev_arsize;
@@ -86,9 +93,9 @@ module tb_gate_reset;
   wire irq;
 
   // DATA OUTPUTS
-  wire [7:0] dev_bid;
+  wire [IdBits-1:0] dev_bid;
   wire [3:0] dev_bresp;
-  wire [7:0] dev_rid;
+  wire [IdBits-1:0] dev_rid;
   wire [127:0] dev_rdata;
   wire [3:0] dev_rresp;
   wire [5:0] ace_arid;
@@ -231,35 +238,53 @@ module tb_gate_reset;
   // Peers keep every valid low while the bridge is in reset, as AXI and ACE
   // require. Payload and ready inputs stay X through reset and only turn
   // known, with every ready high, in the cycle reset is released.
-  task automatic drive_payload_x;
+  task automatic drive_payload(input value);
     begin
-      {dev_awid, dev_awaddr, dev_awlen, dev_awsize, dev_awburst, dev_awlock, dev_awcache,
-       dev_awprot} = {118{1'bx}};
-      {dev_wdata, dev_wstrb, dev_wlast} = {146{1'bx}};
-      {dev_arid, dev_araddr, dev_arlen, dev_arsize, dev_arburst, dev_arlock, dev_arcache,
-       dev_arprot} = {118{1'bx}};
-      {ace_rid, ace_rdata, ace_rresp, ace_rlast} = {139{1'bx}};
-      {ace_bid, ace_bresp} = {8{1'bx}};
-      {ace_acaddr, ace_acsnoop, ace_acprot} = {39{1'bx}};
-      {apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb, apb_pprot} = {52{1'bx}};
-      {dev_bready, dev_rready, ace_arready, ace_awready, ace_wready, ace_crready,
-       ace_cdready} = {9{1'bx}};
+      dev_awid = {IdBits{value}};
+      dev_awaddr = {64{value}};
+      dev_awlen = {16{value}};
+      dev_awsize = {6{value}};
+      dev_awburst = {4{value}};
+      dev_awlock = {2{value}};
+      dev_awcache = {8{value}};
+      dev_awprot = {6{value}};
+      dev_wdata = {128{value}};
+      dev_wstrb = {16{value}};
+      dev_wlast = {2{value}};
+      dev_arid = {IdBits{value}};
+      dev_araddr = {64{value}};
+      dev_arlen = {16{value}};
+      dev_arsize = {6{value}};
+      dev_arburst = {4{value}};
+      dev_arlock = {2{value}};
+      dev_arcache = {8{value}};
+      dev_arprot = {6{value}};
+      ace_rid = {6{value}};
+      ace_rdata = {128{value}};
+      ace_rresp = {4{value}};
+      ace_rlast = value;
+      ace_bid = {6{value}};
+      ace_bresp = {2{value}};
+      ace_acaddr = {32{value}};
+      ace_acsnoop = {4{value}};
+      ace_acprot = {3{value}};
+      apb_pwrite = value;
+      apb_paddr = {12{value}};
+      apb_pwdata = {32{value}};
+      apb_pstrb = {4{value}};
+      apb_pprot = {3{value}};
     end
   endtask
 
-  task automatic drive_idle;
+  task automatic drive_ready(input value);
     begin
-      {dev_awid, dev_awaddr, dev_awlen, dev_awsize, dev_awburst, dev_awlock, dev_awcache,
-       dev_awprot} = 118'b0;
-      {dev_wdata, dev_wstrb, dev_wlast} = 146'b0;
-      {dev_arid, dev_araddr, dev_arlen, dev_arsize, dev_arburst, dev_arlock, dev_arcache,
-       dev_arprot} = 118'b0;
-      {ace_rid, ace_rdata, ace_rresp, ace_rlast} = 139'b0;
-      {ace_bid, ace_bresp} = 8'b0;
-      {ace_acaddr, ace_acsnoop, ace_acprot} = 39'b0;
-      {apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb, apb_pprot} = 52'b0;
-      {dev_bready, dev_rready, ace_arready, ace_awready, ace_wready, ace_crready,
-       ace_cdready} = {9{1'b1}};
+      dev_bready = {2{value}};
+      dev_rready = {2{value}};
+      ace_arready = value;
+      ace_awready = value;
+      ace_wready = value;
+      ace_crready = value;
+      ace_cdready = value;
     end
   endtask
 
@@ -267,6 +292,8 @@ module tb_gate_reset;
   integer cycle;
   integer unknown_count;
   integer checked_cycles;
+  integer active_count;
+  integer quiet_cycles;
 
 `define HB_CHECK_KNOWN(signal) \
   if (^signal === 1'bx) begin \
@@ -301,41 +328,82 @@ module tb_gate_reset;
     end
   endtask
 
+  // Every valid and ready output stays low in reset and in the release
+  // cycles, as the interface specification requires.
+`define HB_CHECK_LOW(signal) \
+  if ((|signal) !== 1'b0) begin \
+    active_count = active_count + 1; \
+    $display("FAIL %0s cycle %0d: %0s is %b, expected low", phase, cycle, `"signal`", signal); \
+  end
+
+  task automatic check_quiet(input [8*16-1:0] phase);
+    begin
+      quiet_cycles = quiet_cycles + 1;
+      `HB_CHECK_LOW(dev_awready)
+      `HB_CHECK_LOW(dev_wready)
+      `HB_CHECK_LOW(dev_bvalid)
+      `HB_CHECK_LOW(dev_arready)
+      `HB_CHECK_LOW(dev_rvalid)
+      `HB_CHECK_LOW(ace_arvalid)
+      `HB_CHECK_LOW(ace_rready)
+      `HB_CHECK_LOW(ace_awvalid)
+      `HB_CHECK_LOW(ace_wvalid)
+      `HB_CHECK_LOW(ace_bready)
+      `HB_CHECK_LOW(ace_acready)
+      `HB_CHECK_LOW(ace_crvalid)
+      `HB_CHECK_LOW(ace_cdvalid)
+      `HB_CHECK_LOW(apb_pready)
+    end
+  endtask
+
   initial begin
     clk = 1'b0;
     unknown_count = 0;
     checked_cycles = 0;
+    active_count = 0;
+    quiet_cycles = 0;
 
     // Everything starts X, reset included, for one cycle
     rst_n = 1'bx;
     {dev_awvalid, dev_wvalid, dev_arvalid} = 6'bx;
     {ace_rvalid, ace_bvalid, ace_acvalid, apb_psel, apb_penable} = 5'bx;
-    drive_payload_x();
+    drive_payload(1'bx);
+    drive_ready(1'bx);
     @(negedge clk);
 
     // RESET
+    // The first check comes before the next rising edge, so only the
+    // asynchronous assertion can have cleared the outputs.
     rst_n = 1'b0;
     {dev_awvalid, dev_wvalid, dev_arvalid} = 6'b0;
     {ace_rvalid, ace_bvalid, ace_acvalid, apb_psel, apb_penable} = 5'b0;
+    cycle = -1;
+    #1;
+    check_known("in reset");
+    check_quiet("in reset");
     for (cycle = 0; cycle < ResetCycles; cycle = cycle + 1) begin
       @(negedge clk);
       check_known("in reset");
+      check_quiet("in reset");
     end
 
     // RELEASE
     rst_n = 1'b1;
-    drive_idle();
+    drive_payload(1'b0);
+    drive_ready(1'b1);
     for (cycle = 0; cycle < CheckCycles; cycle = cycle + 1) begin
       @(negedge clk);
       check_known("after reset");
+      if (cycle < QuietCycles) check_quiet("after reset");
     end
 
-    if (unknown_count == 0 && checked_cycles == ResetCycles + CheckCycles) begin
-      $display("gate reset: PASS, every control output known in %0d cycles in and after reset",
-               checked_cycles);
+    if (unknown_count == 0 && active_count == 0 && checked_cycles == ResetCycles + CheckCycles + 1 &&
+        quiet_cycles == ResetCycles + QuietCycles + 1) begin
+      $display("gate reset: PASS, every control output known at %0d samples in and after reset, valid and ready low at %0d",
+               checked_cycles, quiet_cycles);
     end else begin
-      $display("gate reset: FAIL, %0d unknown control outputs in %0d checked cycles",
-               unknown_count, checked_cycles);
+      $display("gate reset: FAIL, %0d unknown and %0d active control outputs at %0d samples",
+               unknown_count, active_count, checked_cycles);
     end
     $finish;
   end
