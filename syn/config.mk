@@ -74,10 +74,8 @@ export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(HB_ROOT)/syn/cts_port_latency.tcl
 
 # GLOBAL ROUTING
-# Layer derating is lowered in the flow's routing setup. A global route left
-# with an overflow edge goes on to the detailed router, which is the judge of
-# routability, and the report fails on any router DRC violation. Setup and
-# hold are repaired once more after the antenna repair.
-export FASTROUTE_TCL = $(HB_ROOT)/syn/fastroute.tcl
+# A global route left with an overflow edge goes on to the detailed router,
+# which is the judge of routability, and the report fails on any router DRC
+# violation. Setup and hold are repaired once more after the antenna repair.
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -allow_congestion -verbose
 export POST_GLOBAL_ROUTE_TCL = $(HB_ROOT)/syn/grt_repair.tcl
