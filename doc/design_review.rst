@@ -291,8 +291,10 @@ limit, B entries reserved at AW acceptance, the hold-back of a full line
 that a waiting write targets, and port timing against the clock tree's
 insertion delay. Rows R5-1 to R5-4 come from the release RTL, its known
 issues and its layout runs. Rows R5-5 to R5-9 come from working cases
-through the revised plan before any of it was built. None of the covering
-tests has run on the revised RTL yet.
+through the revised plan before any of it was built. Rows R5-10 onwards come
+from the soak, the layout runs and a reading of the revised RTL against the
+specification. The status column gives the result of the last run named in
+the covering column.
 
 .. list-table::
    :header-rows: 1
@@ -319,7 +321,7 @@ tests has run on the revised RTL yet.
        pieces.
      - ``apply_bound_random`` on 8 seeds in ``make test`` and seeds 1 to
        100 in ``make soak``, and ``nc_long_burst_apply``
-     - not yet run
+     - passes (seeds 1 to 8 and, after R5-10, seeds 1 to 100)
    * - R5-2
      - The last piece of a burst committed only with room in the B queue
        of 4. Device 0 holds BREADY low. A line it has just taken holds
@@ -333,7 +335,7 @@ tests has run on the revised RTL yet.
        and RACK follows the last R beat within ``RACK_BOUND``.
      - ``bready_low_isolation``, ``bready_low_reset``, and the checker
        assertion on ``RACK_BOUND``
-     - not yet run
+     - passes
    * - R5-3
      - A full line was written back as soon as its write committed, while
        a younger write to the same bytes waited to be placed. The line was
@@ -343,7 +345,7 @@ tests has run on the revised RTL yet.
      - A full line on which a coherent piece waits stays owned until the
        piece has merged, unless the line is closed.
      - ``full_line_waiting_write_apply``
-     - not yet run
+     - passes
    * - R5-4
      - Every data input had a minimum delay of 0 against the ideal clock at
        the port, while its capturing flops sit 2 to 3 ns down the clock
@@ -354,7 +356,7 @@ tests has run on the revised RTL yet.
        tree's insertion delay. The port delays stay at 30% of the period
        and 0.
      - ``make pnr``
-     - not yet run
+     - no routed result after two attempts (README known issue 1)
    * - R5-5
      - Relaxed non-coherent burst X issues its pieces x1 and x2 together.
        The B of x2 returns first, and x2 is the last piece, so the device
@@ -367,7 +369,7 @@ tests has run on the revised RTL yet.
        dropped.
      - ``nc_piece_b_reverse``, ``nc_wns_err_first_piece``, and the checker
        assertion that no device B leaves while a piece of its burst is live
-     - not yet run
+     - passes
    * - R5-6
      - Burst A fills line L and commits. Burst P of the same port, another
        ID and the same bytes waits in allocation. A read of L from port 1
@@ -378,7 +380,7 @@ tests has run on the revised RTL yet.
      - The hold-back applies only while the line has no close reason. A
        closed line is never held back.
      - ``full_line_waiting_write_read``
-     - not yet run
+     - passes
    * - R5-7
      - Window Wc flips to non-coherent with 26 held lines of port 0 in it.
        Their WriteBacks fill the AW and W queue, and the strict chain A
@@ -391,7 +393,7 @@ tests has run on the revised RTL yet.
        round trips with 4 W beats per extra piece, the tail WriteBack and
        the switch.
      - ``apply_nc_chain_flip``
-     - not yet run
+     - passes
    * - R5-8
      - The revised plan ended a stream's drop mark when the device took the
        first error B. With B entries reserved at acceptance, a strict flag
@@ -401,7 +403,7 @@ tests has run on the revised RTL yet.
      - The mark stays until software clears it through ``DROP_STICKY``, as
        in release 1.0.
      - ``drop_flag_after_error_b``
-     - not yet run
+     - passes
    * - R5-9
      - A virtual port clock with the smallest insertion delay for hold and
        the largest for setup is optimistic on every output, where the
@@ -412,4 +414,86 @@ tests has run on the revised RTL yet.
        each check takes the pessimistic edge, with the figures of the
        corner being checked and their source stated in the SDC.
      - ``make pnr``
-     - not yet run
+     - no routed result after two attempts (README known issue 1)
+   * - R5-10
+     - Window Wc flips to non-coherent with no WriteNoSnoop in flight. A
+       line of Wc becomes owned late in the drain, after the 64-cycle close,
+       while a younger coherent write of its stream that overlaps it waits
+       to be placed. The drain closes the line, which is written back and
+       requested again, and ``apply_bound_random`` seeds 70 and 83 of
+       ``make soak`` take 265 cycles.
+     - major (target missed)
+     - The drain's close of a line waits while a coherent piece offered for
+       placement hits the line. The piece's port is affected, so the drain
+       waits for it in any case, and the piece waits only for the line's
+       uncommitted bytes or a tracker entry. Every other close reason still
+       closes the line at once.
+     - ``apply_bound_random`` seeds 1 to 100 in ``make soak``,
+       ``apply_drain_waiting_write``, ``apply_drain_waiting_write_read``
+     - passes
+   * - R5-11
+     - The layout's antenna repair after global routing adds jumpers and
+       diodes after the flow's last timing repair. Setup went from 0 to
+       -0.67 ns and hold from +0.20 ns to -0.49 ns at the slow corner.
+     - major (sign-off)
+     - Setup and hold are repaired once more after the antenna repair, with
+       an incremental global route (``syn/grt_repair.tcl``).
+     - ``make pnr``
+     - not yet exercised (the first attempt ran without it, and the second stopped in the repair before it)
+   * - R5-12
+     - ``make synth`` timed the unplaced netlist with an ideal clock against
+       ports timed to a virtual clock with the tree's insertion delay. Output
+       paths came out up to 2 ns optimistic and input paths pessimistic.
+     - major (sign-off)
+     - The bridge's clock takes the late insertion figure for output and
+       internal paths and the early figure for a separate report of the
+       input paths (``syn/timing.tcl``).
+     - ``make synth``
+     - ``make synth`` run: +0.603 ns at the slow corner with the late clock, +2.735 ns on input paths with the early clock
+   * - R5-13
+     - The specification disagreed with the RTL in four places. It described
+       the hold-back mask as registered and set only by overlapping pieces,
+       while the RTL forms it in the same cycle from the offered pieces. It
+       left coherent pieces of one burst unordered and defined RACK's ready
+       pieces without them, while the RTL commits them in address order. It
+       had a waiting WriteNoSnoop go ahead of every WriteBack not yet
+       issued, while one chosen WriteBack and up to four WriteBack W jobs go
+       first. It named a B output register that does not exist.
+     - minor (specification)
+     - The specification states what the RTL does in each case.
+     - reading of ``doc/interface.rst`` against the RTL, with the existing
+       tests of each rule
+     - text corrected
+   * - R5-14
+     - The bound checker's rule that no device B leaves while a piece of its
+       burst is live saw only pieces already placed in the tracker. A B sent
+       while a later piece was still in the piece generator would pass.
+     - minor (verification)
+     - The checker derives each burst's piece count from its AW and asserts
+       at the B that every piece was placed and has retired.
+     - ``hb_burst_order_checker`` in every top-level test
+     - passes (``make test``), fires on a planted piece-count bug applied to a copy
+   * - R5-15
+     - The reference model matched a WriteNoSnoop to a piece whose beats had
+       not all arrived, so ``system_random`` seed 165 failed a correct run.
+     - minor (verification)
+     - A WriteNoSnoop is matched only to a piece whose beats have all
+       arrived.
+     - ``system_random`` seeds 1 to 200 in ``make soak``
+     - passes
+   * - R5-16
+     - Two proof runs of one sby file under a shared work prefix share one
+       status database, and two such runs at once corrupted it once.
+     - minor (verification)
+     - Each proof run has its own work folder.
+     - ``make formal``
+     - passes
+   * - R5-17
+     - Global routing of the layout build ended with one Metal5 edge over
+       capacity after 30 congestion iterations, and the flow stopped before
+       detailed routing.
+     - major (sign-off)
+     - A global route with an overflow edge goes on to the detailed
+       router, whose DRC count decides.
+     - ``make pnr``
+     - the second attempt went on past global routing and stopped in legalization (README known issue 1)
