@@ -328,8 +328,7 @@ module tb_gate_reset;
     end
   endtask
 
-  // Every valid and ready output stays low in reset and in the release
-  // cycles, as the interface specification requires.
+  // Valid and ready outputs low in reset and in the release cycles
 `define HB_CHECK_LOW(signal) \
   if ((|signal) !== 1'b0) begin \
     active_count = active_count + 1; \
