@@ -37,7 +37,7 @@ Each write takes a 64-byte line buffer, gains Unique ownership of its line witho
 - Each port reserves one of its 40 B entries at every AW handshake. A burst's B waits for every one of its pieces, Bs leave in AW order per port, and no commit waits on a device port, so a device holding BREADY low stops only its own port's AW once its entries are used.
 - Each new line requests Unique ownership without waiting for older writes, with ReadUnique, or with MakeUnique when a stream head writes the whole line.
 - 32 line buffers with byte masks and two data slots per line. Partial writes from both ports and from several streams merge into one line, and later writes combine into an owned line.
-- Lines are written back with WriteBack, or released with Evict when clean, on idle time, a low-water mark of free lines, a waiting read or a window change. A fully written line is kept while a waiting coherent write targets it, unless it has one of those close reasons.
+- Lines are written back with WriteBack, or released with Evict when clean, on idle time, a low-water mark of free lines, a waiting read or a window change. A fully written line is kept while a waiting coherent write targets it, unless it has one of those close reasons, and an apply's drain closes a line only once no coherent write offered for placement hits it.
 - Writes to non-coherent windows go out as WriteNoSnoop. The pieces of one burst issue together, bursts of one stream one after another, and at most 2 non-coherent bursts of a port are in flight. During an apply's drain WriteNoSnoop goes ahead of WriteBack and Evict.
 - The ACE port uses only ReadOnce, ReadUnique, MakeUnique, WriteBack, Evict, ReadNoSnoop and WriteNoSnoop with the AC, CR and CD channels, with outstanding limits per class.
 - Every snoop gets its CR two cycles after the AC handshake and never waits on a commit. A snooped line with uncommitted writes is requested again, and its streams wait behind it.
@@ -54,9 +54,13 @@ Each write takes a 64-byte line buffer, gains Unique ownership of its line witho
 - Non-coherent admission counts bursts (2 per port, the one in decode included) instead of pieces.
 - WriteNoSnoop goes ahead of WriteBack and Evict while an apply drains, and a full line with a waiting coherent write is not written back unless it is closed.
 - The layout SDC times the ports against a virtual clock whose early and late source latency are the bridge's own clock insertion delays, and the reduced layout build also reduces the AXI ID width and the W buffer depth.
+- An apply's drain leaves a line of a changing window open while a coherent write offered for placement hits it, instead of writing the line back and requesting it again under that write.
+- Data registers that loaded every cycle now have explicit enables (error records and counts, ready and count flops of the ingress, the tracker's free entry register, line error and ownership events, interrupt, quiesce and apply error registers). An equivalence run of each changed unit against the earlier RTL at reduced sizes (ABC `dprove` on a miter, outside the project's targets) found every output equal, apart from the fields of three error and wait records, which now hold their last value while their valid is low and are read only with it.
 - The FIFO has no flush input any more, since every instance tied it low.
-- The line buffer's write request valid is named `lb_ace_wr_valid_s0`, because it is an AND of two flops rather than a flop.
-- New tests for per-burst order, reverse piece B order, WriteNoSnoop errors within a burst, B entries and a flag behind an error B, BREADY held low for 5,000 cycles (with and without a reset), the apply chains of the budget and long non-coherent bursts at an apply. `make soak` also runs `apply_bound_random` on seeds 1 to 100.
+- The line buffer's write request valid is named `lb_ace_wr_valid_s0`, because it is an AND of two flops rather than a flop. The drain flag is `reg_all_drain_q` at every unit, and the write request classes are named in the line buffer package. An always-true term left the ingress decode condition.
+- `make synth` times the unplaced netlist with the clock tree's insertion delay on the bridge's clock, so port paths are no longer optimistic by the whole tree. The layout repairs setup and hold once more after its antenna repair and lets a global route with an overflow edge go on to the detailed router.
+- The burst order checker counts each burst's pieces from its AW and holds its B until every one of them is placed and retired, and the ingress checker asserts the admission limit at decode. The gate-level checks take the reduced AXI ID width, flatten the hierarchical netlist of the layout build and also check that every valid and ready is low in reset.
+- New tests for per-burst order, reverse piece B order, WriteNoSnoop errors within a burst, B entries and a flag behind an error B, BREADY held low for 5,000 cycles (with and without a reset), the apply chains of the budget, long non-coherent bursts at an apply, and a drain that meets a coherent write waiting on a line of a changing window (with and without a read of the line). `make soak` also runs `apply_bound_random` on seeds 1 to 100.
 
 ## Layout
 
@@ -84,12 +88,12 @@ Each write takes a 64-byte line buffer, gains Unique ownership of its line witho
 | `make soak` | runs `system_random` on seeds 1 to 200 and `apply_bound_random` on seeds 1 to 100 after `make test-build` (outside CI, `SOAK_FIRST`, `SOAK_LAST`, `SOAK_APPLY_FIRST`, `SOAK_APPLY_LAST` and `TEST_JOBS` change the range and the runs at once) |
 | `make model` | runs the Murphi models with rumur (outside CI) |
 | `make synth` | OpenROAD flow synthesis of the full-size design on IHP SG13G2 and slow-corner timing at 12.5 ns (outside CI, needs `FLOW_HOME` and `PDK_ROOT`) |
-| `make pnr` | OpenROAD flow layout at the reduced sizes, then `syn/pnr_report.sh` prints routing, DRC, slack at both corners and area by unit, failing on a missing or unparsed report (outside CI, several hours, see known issue 2) |
+| `make pnr` | OpenROAD flow layout at the reduced sizes, then `syn/pnr_report.sh` prints routing, DRC, slack at both corners and area by unit, failing on a missing or unparsed report (outside CI, several hours, see known issue 1) |
 | `make gate` | gate-level checks of the layout build: reset from X in Icarus with every control output known, and `smoke` on the netlist in Verilator (outside CI, after `make pnr` or with `GATE_NETLIST`) |
 
-The test command is `make test`. CI runs `.ci/run`, which installs what is missing and runs lint, elab, test, formal, coverage and mutants. The whole run took 72 minutes on 8 cores shared with a soak, a synthesis and a layout (test 923 s, formal 530 s, mutants 2,801 s). Rumur is installed with `apt-get install rumur` for `make model`.
+The test command is `make test`. CI runs `.ci/run`, which installs what is missing and runs lint, elab, test, formal, coverage and mutants. The whole run took 45 minutes on 8 cores shared with a soak, a synthesis and a layout (test 573 s, formal 376 s, mutants 1,725 s). Rumur is installed with `apt-get install rumur` for `make model`.
 
-The full-size bridge is synthesized and timed by `make synth` only. `make pnr` lays it out at reduced sizes (`HB_SIZE=reduced` in `syn/config.mk`: 4 line buffers, 4 write trackers, 4 address windows and 4 read reorder slots). That build also sets 2-bit AXI IDs (`HB_AXI_ID_W=2`) and an 8-beat W buffer (`HB_WBUF_DEPTH=8`), keeps every other port width and all 12 SRAM macros, and comes to 60,417 cells after synthesis (tree before the B entry change), above the 40,000 the flow lays out comfortably (known issue 4).
+The full-size bridge is synthesized and timed by `make synth` only. `make pnr` lays it out at reduced sizes (`HB_SIZE=reduced` in `syn/config.mk`: 4 line buffers, 4 write trackers, 4 address windows and 4 read reorder slots). That build also sets 2-bit AXI IDs (`HB_AXI_ID_W=2`) and an 8-beat W buffer (`HB_WBUF_DEPTH=8`), keeps every other port width and all 12 SRAM macros, and comes to 61,550 cells after synthesis (12 of them the macros), above the 40,000 the flow lays out comfortably (known issue 3).
 
 ## Measured results
 
@@ -99,44 +103,47 @@ Figures from the runs on this tree (`.ci/run` on a clean clone with an empty HOM
 |---|---|---|---|
 | write throughput, full-line strictly ordered writes on both ports, 40-cycle ownership | at least 1.152 GB/s (90% of 1.28 GB/s) | 1.280 GB/s (100%) | `make test` (`throughput`) |
 | ReadOnce gain on a read that hits no pending write | at most 6 cycles | 6 idle, 6 with writes on the other port, 6 for same-line reads from both ports | `make test` (`read_latency`, `read_same_line_both_ports`) |
-| apply time under full write traffic, directed cases | at most 256 cycles, plus the allowance for a longer burst | 64 to 233 cycles. 190 and 167 for the budget's non-coherent chain in a window flipping with 26 held lines, 128 and 233 for a full line with a waiting write (with a read waiting too), 104 with a 64-beat coherent burst accepted just before, 137 and 314 with 64-beat and 256-beat non-coherent bursts (bounds 324 and 612) | `make test` (`apply_time`, `coherent_to_noncoherent_swap`, `apply_nc_chain_flip`, `full_line_waiting_write_apply`, `full_line_waiting_write_read`, `nc_long_burst_apply`) |
-| apply time under the target's conditions, random traffic mixes | at most 256 cycles, plus the allowance for a longer burst | seeds 1 to 8: longest apply per seed 121 to 249 cycles, all within their bound. Seeds 1 to 100: 98 within their bound, seeds 70 and 83 at 265 cycles against 256 (known issue 1) | `make test` (`apply_bound_random`, seeds 1 to 8), `make soak` (seeds 1 to 100) |
-| apply time with backpressure (outside the target's conditions) | none | longest 105 to 167 cycles (`reconfig_random`), up to 1,070 cycles (`system_random` in `make test`), 1,237 (`hunt_combined`), 185 to 2,041 cycles per seed in `make soak` | `make test`, `make soak` |
+| apply time under full write traffic, directed cases | at most 256 cycles, plus the allowance for a longer burst | 64 to 237 cycles. 190 and 167 for the budget's non-coherent chain in a window flipping with 26 held lines, 128 and 233 for a full line with a waiting write (with a read waiting too), 191 and 197 for a drain that meets a coherent write waiting on a line of the changing window, 234 and 237 with a read of that line waiting too, 104 with a 64-beat coherent burst accepted just before, 137 and 314 with 64-beat and 256-beat non-coherent bursts (bounds 324 and 612). With the line's first ownership 80 cycles slower than the 40 the target assumes, the read case took 309 cycles, which the test reports without a bound | `make test` (`apply_time`, `coherent_to_noncoherent_swap`, `apply_nc_chain_flip`, `full_line_waiting_write_apply`, `full_line_waiting_write_read`, `apply_drain_waiting_write`, `apply_drain_waiting_write_read`, `nc_long_burst_apply`) |
+| apply time under the target's conditions, random traffic mixes | at most 256 cycles, plus the allowance for a longer burst | seeds 1 to 8: longest apply per seed 121 to 232 cycles. Seeds 1 to 100: every seed within its bound, longest apply 247 cycles (seeds 70 and 83, at 265 before the drain change, now 215 and 163) | `make test` (`apply_bound_random`, seeds 1 to 8), `make soak` (seeds 1 to 100) |
+| apply time with backpressure (outside the target's conditions) | none | longest 77 to 167 cycles (`reconfig_random`), up to 1,020 cycles (`system_random` in `make test`), 1,237 (`hunt_combined`), up to 2,000 cycles per seed in `make soak` | `make test`, `make soak` |
 | snoop CR after the AC handshake | at most 4 cycles | 2 cycles | `make test` (coherence tests), `make formal` (`cr_bound`) |
-| regression | every run passes | 220 of 220 runs pass, no known failure listed | `make test` |
-| system test soak | every seed passes | `system_random` seeds 1 to 200: 199 pass. Seed 165 failed a reference model check that matched a WriteNoSnoop to a piece whose beats had not all arrived. The model was fixed, and seed 165 then passed with seeds 1 to 11 and 164 to 166; the 200 seeds were not run again. `apply_bound_random` seeds 1 to 100: 98 pass (known issue 1) | `make soak` |
-| formal proofs | every property proved | 69 of 69 in 529 s: tracker ordering over bursts, exactly once, drop, placement, progress and the retire report (9, each unbounded at 4 entries and to depth 10 at full size, 18 results), CR bound (2, unbounded at 4 lines), apply bound (2, unbounded by k-induction at 2 windows), epoch switch only with the changing windows' lines closed and the affected ports idle (2, unbounded at 2 windows), unknown class-0 R and B IDs at reduced sizes (4, unbounded at 4 lines), exclusive ownership, WriteBack only from owned lines, no WriteBack of a taken line and the CR bound per line with 9 strengthening invariants (13, each unbounded by k-induction at 2 and at 4 lines, 26 results), a second fill after a snoop and its WriteBack (2 covers, reached), one B per AW in AW order per port, no B while a piece of its burst is live, B entries per burst, W beats consumed once and the decode table per burst (8, depth 16 at 4 entries and 2 lines) and 5 covers that reach those checks | `make formal` |
-| line and branch coverage of `rtl/` | at least 90% | 99.5% of lines, 97.9% of branches, exclusions with reasons, 1 cover point not reached (known issue 5) | `make coverage` |
-| planted test bugs | every row killed, at most two waived | 34 rows. The last full run, before the FIFO flush input was removed, killed 32 and left 2 waived as equivalent with their reasons (m16, m33). The two rows drawn to replace m04 and m22 were run alone on this tree and killed, m38 by `err_count_exact_a` in `random_mix` and m39 by `err_record_with_count_a` in `unknown_id_responses`. The other rows were not run again | `make mutants` |
-| protocol models | no error within five minutes | message model at two streams and four lines, a stream's second piece may join the first piece's burst: 911,598 states, no error, 112 s. Pipeline model with a two-piece burst and per-burst B entries: 97,887 states, no error, 84 s. Whole target 234 s, on a machine shared with the regression and a layout | `make model` |
-| setup slack at 12.5 ns, slow corner, unplaced | at least 0 ns | +0.942 ns, TNS 0. Worst path from a line state flop to the line buffer's ownership request ring | `make synth` |
-| cells and area, full size | none set | 304,319 cells, 5.79 mm2 (line buffer 152,806 cells, ingress 47,475, registers 34,105, tracker 31,721, read path 25,608, ACE engine 9,300, snoop 3,281, RAM macros 1.16 mm2) | `make synth` |
-| layout at reduced sizes | every net routed, no DRC violation, no negative slack at either corner | missed, no routed result (known issue 2). Best figures of this attempt, with the ports timed against the insertion delay: clock tree insertion 1.567 to 2.086 ns (slow) and 0.903 to 1.380 ns (fast), setup +0.19 ns and hold +0.20 ns after the clock tree on placement parasitics, global routing with no overflow (30.4% usage), then after antenna repair on global-route parasitics setup -0.67 ns and hold -0.49 ns at the slow corner. Detailed routing reached 10% of its first pass with no violation | `make pnr` |
-| gate-level, synthesized netlist of the layout build | every control output known after reset from X, one top-level test passes | not run on this tree (known issue 3). On release 1.0's layout build: reset from X in Icarus with every control output known within 72 cycles, `smoke` on the netlist in Verilator | `make gate` (with `GATE_NETLIST` set to the synthesis result of `make pnr`) |
+| regression | every run passes | 224 of 224 runs pass, no known failure listed | `make test` |
+| system test soak | every seed passes | `system_random` seeds 1 to 200 and `apply_bound_random` seeds 1 to 100: all 300 pass, on this tree's RTL and testbench before the gate-level script change (which sets the testbench's ID width from the size define, 4 bits at full size as before). The same 300 runs also passed on the tree with the drain change and without the review items | `make soak` |
+| formal proofs | every property proved | 69 of 69 in 376 s: tracker ordering over bursts, exactly once, drop, placement, progress and the retire report (9, each unbounded at 4 entries and to depth 10 at full size, 18 results), CR bound (2, unbounded at 4 lines), apply bound (2, unbounded by k-induction at 2 windows), epoch switch only with the changing windows' lines closed and the affected ports idle (2, unbounded at 2 windows), unknown class-0 R and B IDs at reduced sizes (4, unbounded at 4 lines), exclusive ownership, WriteBack only from owned lines, no WriteBack of a taken line and the CR bound per line with 9 strengthening invariants (13, each unbounded by k-induction at 2 and at 4 lines, 26 results), a second fill after a snoop and its WriteBack (2 covers, reached), one B per AW in AW order per port, no B while a piece of its burst is live, B entries per burst, W beats consumed once and the decode table per burst (8, depth 16 at 4 entries and 2 lines) and 5 covers that reach those checks | `make formal` |
+| line and branch coverage of `rtl/` | at least 90% | 99.6% of lines (2,026 of 2,034), 98.6% of branches (3,180 of 3,224), exclusions with reasons, 1 cover point not reached (known issue 4) | `make coverage` |
+| planted test bugs | every row killed, at most two waived | 34 rows: 32 killed, 2 waived as equivalent with their reasons (m16, m33). m38 and m39, drawn to replace the rows of the removed FIFO flush input, are among the killed | `make mutants` |
+| protocol models | no error within five minutes | not run on this tree (the models did not change). On the tree before the drain change: message model at two streams and four lines, a stream's second piece may join the first piece's burst, 911,598 states, no error, 112 s. Pipeline model with a two-piece burst and per-burst B entries, 97,887 states, no error, 84 s | `make model` |
+| setup slack at 12.5 ns, slow corner, unplaced | at least 0 ns | +0.603 ns, TNS 0, with the bridge's clock at the late insertion delay (2.086 ns), which also times the outputs (ports +4.667 ns). Input paths with the clock at the early figure (0.903 ns): +2.735 ns. Worst path from a tracker entry to the line buffer's ownership request ring, 34 logic levels | `make synth` |
+| cells and area, full size | none set | 305,579 cells, 5.80 mm2 (line buffer 153,746 cells, ingress 46,816, registers 34,578, tracker 31,517, read path 26,274, ACE engine 9,344, snoop 3,281, RAM macros 1.16 mm2) | `make synth` |
+| layout at reduced sizes | every net routed, no DRC violation, no negative slack at either corner | missed after two attempts, no routed result (known issue 1). Best figures: clock spread 0.52 ns (slow) and 0.48 ns (fast) at the clock tree (first attempt; 0.71 and 0.63 ns in the second), setup +0.19 ns and hold +0.20 ns after the clock tree on placement parasitics (first attempt; +0.03 and +0.20 ns in the second), global routing with no overflow and 30.4% usage (first attempt; one overflow edge in the second). After antenna repair on global-route parasitics the first attempt had setup -0.67 ns and hold -0.49 ns at the slow corner, and its detailed routing reached 10% of the first pass with no violation. The second attempt, on the tree before the drain change and the review items, stopped in legalization after the repair that follows global routing | `make pnr` |
+| gate-level, synthesized netlist of the layout build | every control output known after reset from X, one top-level test passes | passes on the synthesized netlist of the second layout attempt (tree before the drain change and the review items): every control output known after reset from X in Icarus and every valid and ready low in reset, `smoke` on the flattened netlist in Verilator with flops starting at 1, memory compared with the reference model. Not run on a routed netlist, for there is none (known issue 2) | `make gate` (with `GATE_NETLIST` set to the synthesis result of `make pnr`) |
 
 ## Known issues
 
-Every item below is a gap that the tests, the checks or a review found and that is not closed yet. None of them is a known data corruption or hang. Items 1 and 2 are missed targets.
+Every item below is a gap that the tests, the checks or a review found and that is not closed yet. None of them is a known data corruption or hang in the full-size bridge. Item 1 is a missed target.
 
 | # | issue | reason and state |
 |---|---|---|
-| 1 | Two `make soak` seeds of `apply_bound_random` (70 and 83) each have one apply of 265 cycles against 256. | In both, a coherent window flips to non-coherent with no WriteNoSnoop in flight. The drain's window close sends a newly owned line to closing while a younger coherent write that overlaps it waits to be placed, so the line is written back and requested again (about 100 to 116 cycles from its first fill to its second). The head of port 0 was also held 35 to 49 cycles behind a full line written back under a waiting write that began to wait in the cycle of the line's last commit. Keeping a window-closed line for a waiting coherent write brought both to 215 and 163 cycles in an experiment not kept here, but it changes the rule that a drain close is never held back. |
-| 2 | The layout (`make pnr`) has no routed result. This attempt, with the ports timed against the insertion delay: clock tree spread 0.52 ns (slow) and 0.48 ns (fast) on placement parasitics, setup +0.19 ns and hold +0.20 ns after repair, global routing with no overflow. After antenna repair on global-route parasitics, setup is -0.67 ns (slow corner, `ing_lb_word_q` to `line_all_strb_q`) and hold -0.49 ns (slow corner, an R data input of the read path's slot RAM macro, whose hold time is 0.86 ns). | Detailed routing ran at about 10% of its first pass in 15 minutes on a loaded machine and was stopped before it finished, so there is no DRC count and no routed slack. The run was made on the tree before the B entry change. OpenSTA keeps one early and one late source latency for a clock, so the SDC takes the fast corner's smallest and the slow corner's largest insertion delay for both corners. |
-| 3 | The gate-level checks have not run on this tree. | There is no routed netlist (item 2), and the synthesized netlist of the layout build was not simulated this time. |
-| 4 | The layout build is 60,417 cells, above the 40,000 the flow lays out comfortably. | The ingress is 22,142 cells at the reduced sizes, mostly four window decoders (about 1,979 cells each) and two W buffers (about 1,670 cells each) that the size defines do not shrink further. |
-| 5 | One test-plan cover point, `evict_alloc_c`, is not reached (`make coverage`). | It is argued unreachable by legal stimulus: an apply changes a window's enable, range or coherent bit only once no line of that window is held and the affected ports are idle, which `hb_apply_close` proves for the apply sequencer. The other steps of the argument are not proved. Listed in `dv/tests/cases/known_failures.list`. |
-| 6 | The line buffer is the largest unit (see `make synth` in the results). | Most of it is the per-line state and the 32-line broadcast of retire, word and snoop events. |
-| 7 | `system_random` and `reconfig_random` see applies of up to 2,041 and 167 cycles. | Both run with backpressure on the ACE channels, outside the conditions of the 256-cycle target, and report their longest apply. |
-| 8 | The error log record is checked against a window, not a cycle. | A device request error may reach the log anywhere from its AW or AR handshake to its B or first R beat, as the specification states, and a dropped write accepted before its stream's mark was sure to be set may log code 13 for none to all of its pieces, so `system_random` checks `ERR_COUNT` against a range there. |
-| 9 | Two proofs are bounded: `hb_ingress_trk` at depth 16 and `hb_tracker` at full size at depth 10. | The ingress properties count bursts and beats across several queues, and an inductive proof needs per-ID counts over every queue that are not written yet (abc pdr proved none of the six in 17 minutes). A cover run shows each of its checks is reached within depth 16. The tracker is proved unbounded at 4 entries. |
-| 10 | The planted-bug table has 34 rows: 29 of the first 34 and 5 drawn later. | Three snoop rows left the table because the registered snoop lookup removed their lines, and two rows (m04, m22) left with the FIFO flush input. Five rows were drawn to replace them in the same units (m35 to m39). Two rows are waived as equivalent with their reasons (m16, m33). |
-| 11 | When two read pieces of the same address and shape are in flight at once, the read scoreboard checks a device beat's RRESP against the ACE read of either piece. | The two reads cannot be told apart at the ACE port. Data are still checked against the reference model, and every other beat against its own ACE read. |
-| 12 | The Bs of a port leave in AW order whatever their IDs. | A relaxed burst's B waits behind an older burst of another ID, and a slow older burst can use all 40 B entries of the port and stop its AW with BREADY high. The specification states the order. |
-| 13 | While a port has 2 non-coherent bursts in flight it takes no AW, coherent ones included. | The window of a burst is known only after decode, so the limit is applied at AW acceptance. Coherent traffic mixed with non-coherent traffic on one port loses some AW throughput. |
-| 14 | During a drain a WriteNoSnoop can still wait for one WriteBack already in the line buffer's request register and for up to four WriteBack W jobs (16 beats) in the engine. | The priority acts on the request rings only. It is counted as an effect outside the apply budget's chains, and the measured applies include it. |
-| 15 | The 6 cycles from a WriteNoSnoop's B to the next WriteNoSnoop of its stream were not shortened. | The B, the engine's response register, the commit flag, the row clear, the write ring, the request register and the AW register each take a cycle. Removing the row-clear cycle would put the retire arbiter on the line-ready path. |
-| 16 | The testbench's RACK monitor checks `RACK_BOUND` only for responses with no AC handshake before their RACK. | The interface gives the bound for that case only. `hb_rack_bound_checker` asserts the RTL's own bound, NUM_TRK + 4 cycles plus one per AC handshake, in every test. |
-| 17 | The pipeline model leaves out WriteNoSnoop, the admission limit and a drop that spares the other pieces of its burst, and the message model checks that drop rule for ownership errors only. | Free piece spans and longer bursts took the pipeline model past its state budget. See the protocol models document. |
-| 18 | `bready_low_reset` stops the CPU agents before its reset. | The interconnect model drops snoops pending at reset, so a CPU access waiting on one would never end. |
-| 19 | The burst order checker takes the decode-full flag and the admission count from RTL registers for its AWREADY assertion. | The other terms of that assertion are modelled from the ports. |
-| 20 | Release 1.1 is not signed off. | Its review item on explicit enables for the registers that load every cycle is not done, and `make pnr` and `make gate` have not passed on this tree. |
+| 1 | The layout (`make pnr`) has no routed result after two attempts with the ports timed against the clock tree's insertion delay. Second attempt (on the tree before the drain change and the review items): clock insertion 1.459 to 2.166 ns (slow) and 0.815 to 1.446 ns (fast), setup +0.03 ns and hold +0.20 ns after repair on placement parasitics, then one Metal5 edge over capacity after global routing (31.2% usage). Resumed with the overflow allowed, the repair after global routing added 293 buffers, and legalization then failed to place one flop (`u_snoop/cd_word_q[36]`, DPL-0036). First attempt (tree before the B entry change): clock spread 0.52 ns and 0.48 ns, global routing with no overflow, setup -0.67 ns and hold -0.49 ns at the slow corner after antenna repair, detailed routing stopped at 10% of its first pass. | The layout build is 61,550 cells on a 1,800 um die at 78% utilization after the clock tree, so placement has little room for repair buffers near the macro columns (item 3). The repair after antenna repair (`syn/grt_repair.tcl`) has not yet run, because neither attempt reached it. There is no DRC count, no routed slack and no routed netlist. |
+| 2 | The gate-level checks have not run on a routed netlist. | There is none (item 1). On the synthesized netlist of the second attempt's build, `make gate` passes: every control output known after reset from X in Icarus, every valid and ready low in reset, and `smoke` in Verilator with its memory check. |
+| 3 | The layout build is 61,550 cells, above the 40,000 the flow lays out comfortably. | In the first attempt's build the ingress was 22,142 cells at the reduced sizes, mostly four window decoders (about 1,979 cells each) and two W buffers (about 1,670 cells each) that the size defines do not shrink further. |
+| 4 | One test-plan cover point, `evict_alloc_c`, is not reached (`make coverage`). | It is argued unreachable by legal stimulus: an apply changes a window's enable, range or coherent bit only once no line of that window is held and the affected ports are idle, which `hb_apply_close` proves for the apply sequencer. The other steps of the argument are not proved. Listed in `dv/tests/cases/known_failures.list`. |
+| 5 | The line buffer is the largest unit (see `make synth` in the results). | Most of it is the per-line state and the 32-line broadcast of retire, word and snoop events. |
+| 6 | `system_random` and `reconfig_random` see applies of up to 2,000 and 167 cycles. | Both run with backpressure on the ACE channels, outside the conditions of the 256-cycle target, and report their longest apply. |
+| 7 | The error log record is checked against a window, not a cycle. | A device request error may reach the log anywhere from its AW or AR handshake to its B or first R beat, as the specification states, and a dropped write accepted before its stream's mark was sure to be set may log code 13 for none to all of its pieces, so `system_random` checks `ERR_COUNT` against a range there. |
+| 8 | Two proofs are bounded: `hb_ingress_trk` at depth 16 and `hb_tracker` at full size at depth 10. | The ingress properties count bursts and beats across several queues, and an inductive proof needs per-ID counts over every queue that are not written yet (abc pdr proved none of the six in 17 minutes). A cover run shows each of its checks is reached within depth 16. The tracker is proved unbounded at 4 entries. |
+| 9 | The planted-bug table has 34 rows: 29 of the first 34 and 5 drawn later. | Three snoop rows left the table because the registered snoop lookup removed their lines, and two rows (m04, m22) left with the FIFO flush input. Five rows were drawn to replace them in the same units (m35 to m39). Two rows are waived as equivalent with their reasons (m16, m33). |
+| 10 | When two read pieces of the same address and shape are in flight at once, the read scoreboard checks a device beat's RRESP against the ACE read of either piece. | The two reads cannot be told apart at the ACE port. Data are still checked against the reference model, and every other beat against its own ACE read. |
+| 11 | The Bs of a port leave in AW order whatever their IDs. | A relaxed burst's B waits behind an older burst of another ID, and a slow older burst can use all 40 B entries of the port and stop its AW with BREADY high. The specification states the order. |
+| 12 | While a port has 2 non-coherent bursts in flight it takes no AW, coherent ones included. | The window of a burst is known only after decode, so the limit is applied at AW acceptance. Coherent traffic mixed with non-coherent traffic on one port loses some AW throughput. |
+| 13 | During a drain a WriteNoSnoop can still wait for one WriteBack already in the line buffer's request register and for up to four WriteBack W jobs (16 beats) in the engine. | The priority acts on the request rings only. It is counted as an effect outside the apply budget's chains, and the measured applies include it. |
+| 14 | The 6 cycles from a WriteNoSnoop's B to the next WriteNoSnoop of its stream were not shortened. | The B, the engine's response register, the commit flag, the row clear, the write ring, the request register and the AW register each take a cycle. Removing the row-clear cycle would put the retire arbiter on the line-ready path. |
+| 15 | The testbench's RACK monitor checks `RACK_BOUND` only for responses with no AC handshake before their RACK. | The interface gives the bound for that case only. `hb_rack_bound_checker` asserts the RTL's own bound, NUM_TRK + 4 cycles plus one per AC handshake, in every test. |
+| 16 | The pipeline model leaves out WriteNoSnoop, the admission limit and a drop that spares the other pieces of its burst, and the message model checks that drop rule for ownership errors only. | Free piece spans and longer bursts took the pipeline model past its state budget. See the protocol models document. |
+| 17 | `bready_low_reset` stops the CPU agents before its reset. | The interconnect model drops snoops pending at reset, so a CPU access waiting on one would never end. |
+| 18 | The burst order checker takes the decode-full flag and the admission count from RTL registers for its AWREADY assertion. | The other terms of that assertion are modelled from the ports. |
+| 19 | The SDC gives the port clock one early and one late latency for both corners and both analyses. | The early figure is the fast corner's smallest insertion delay and the late figure the slow corner's largest, so no port check is optimistic, but input hold at the slow corner, output hold at the fast corner and output setup at the slow corner are over-constrained by about 0.6 to 0.7 ns. A -min or -max pair would select the analysis rather than the corner and leave slow-corner output hold optimistic. Per-corner figures would need a separate SDC per corner, which the flow's single SDC does not give. |
+| 20 | The eviction hold-back mask is formed in the same cycle from the two offered pieces and the 32 line tags, and it feeds the WriteBack pick, the low-water pick and the merge decision. | `make synth` gives that allocation path family +1.15 ns at the slow corner before placement. Registering the mask would let a piece offered in the cycle a line becomes full see the line written back under it, which the apply budget counts on not happening. |
+| 21 | The top-level testbench assumes the full size. | Built at the layout's reduced sizes with the RTL or with the synthesized netlist, 60 of the 175 top-level runs of the regression list and 37 of 50 further `system_random` seeds fail, with the same message on both (for example a CPU load that reads data no write stored). Whether these are only the tests' full-size assumptions (for example the windows 4 to 15 that the tests program) or a fault of the reduced build has not been settled. The full-size bridge passes every run of the regression and the soak. |
+| 22 | slang stops on the testbench at `tb_top.sv`, where the upset test forces a value outside the apply state enum into the state register without a cast. | CI lints the design and its checkers with slang and builds the testbench with Verilator, which accepts it. |
+| 23 | Release 1.1 is not signed off. | `make pnr` has no routed result (item 1), so `make gate` has not run on a routed netlist. `make model` was not run on this tree (the models did not change since its last run). |
