@@ -124,7 +124,7 @@ Every item below is a gap that the tests, the checks or a review found and that 
 
 | # | issue | reason and state |
 |---|---|---|
-| 1 | The layout (`make pnr`) has no routed result after two attempts with the ports timed against the clock tree's insertion delay. Second attempt (on the tree before the drain change and the review items): clock insertion 1.459 to 2.166 ns (slow) and 0.815 to 1.446 ns (fast), setup +0.03 ns and hold +0.20 ns after repair on placement parasitics, then one Metal5 edge over capacity after global routing (31.2% usage). Resumed with the overflow allowed, the repair after global routing added 293 buffers, and legalization then failed to place one flop (`u_snoop/cd_word_q[36]`, DPL-0036). First attempt (tree before the B entry change): clock spread 0.52 ns and 0.48 ns, global routing with no overflow, setup -0.67 ns and hold -0.49 ns at the slow corner after antenna repair, detailed routing stopped at 10% of its first pass. | The layout build is 61,550 cells on a 1,800 um die at 78% utilization after the clock tree, so placement has little room for repair buffers near the macro columns (item 3). The repair after antenna repair (`syn/grt_repair.tcl`) has not yet run, because neither attempt reached it. There is no DRC count, no routed slack and no routed netlist. |
+| 1 | The layout (`make pnr`) has no routed result after two attempts with the ports timed against the clock tree's insertion delay. Second attempt (on the tree before the drain change and the review items): clock insertion 1.459 to 2.166 ns (slow) and 0.815 to 1.446 ns (fast), setup +0.03 ns and hold +0.20 ns after repair on placement parasitics, then one Metal5 edge over capacity after global routing (31.2% usage). Resumed with the overflow allowed, the repair after global routing added 293 buffers, and legalization then failed to place one flop (`u_snoop/cd_word_q[36]`, DPL-0036). First attempt (tree before the B entry change): clock spread 0.52 ns and 0.48 ns, global routing with no overflow, setup -0.67 ns and hold -0.49 ns at the slow corner after antenna repair, detailed routing stopped at 10% of its first pass. | The layout build is 61,550 cells on a 1,800 um die at 78% utilization after the clock tree, which leaves legalization little room for the repair buffers (item 3). The repair after antenna repair (`syn/grt_repair.tcl`) has not yet run, because neither attempt reached it. There is no DRC count, no routed slack and no routed netlist. |
 | 2 | The gate-level checks have not run on a routed netlist. | There is none (item 1). On the synthesized netlist of the second attempt's build, `make gate` passes: every control output known after reset from X in Icarus, every valid and ready low in reset, and `smoke` in Verilator with its memory check. |
 | 3 | The layout build is 61,550 cells, above the 40,000 the flow lays out comfortably. | In the first attempt's build the ingress was 22,142 cells at the reduced sizes, mostly four window decoders (about 1,979 cells each) and two W buffers (about 1,670 cells each) that the size defines do not shrink further. |
 | 4 | One test-plan cover point, `evict_alloc_c`, is not reached (`make coverage`). | It is argued unreachable by legal stimulus: an apply changes a window's enable, range or coherent bit only once no line of that window is held and the affected ports are idle, which `hb_apply_close` proves for the apply sequencer. The other steps of the argument are not proved. Listed in `dv/tests/cases/known_failures.list`. |
