@@ -144,6 +144,6 @@ Every item below is a gap that the tests, the checks or a review found and that 
 | 18 | The burst order checker takes the decode-full flag and the admission count from RTL registers for its AWREADY assertion. | The other terms of that assertion are modelled from the ports. |
 | 19 | The SDC gives the port clock one early and one late latency for both corners and both analyses. | The early figure is the fast corner's smallest insertion delay and the late figure the slow corner's largest, so no port check is optimistic, but input hold at the slow corner, output hold at the fast corner and output setup at the slow corner are over-constrained by about 0.6 to 0.7 ns. A -min or -max pair would select the analysis rather than the corner and leave slow-corner output hold optimistic. Per-corner figures would need a separate SDC per corner, which the flow's single SDC does not give. |
 | 20 | The eviction hold-back mask is formed in the same cycle from the two offered pieces and the 32 line tags, and it feeds the WriteBack pick, the low-water pick and the merge decision. | `make synth` gives that allocation path family +1.15 ns at the slow corner before placement. Registering the mask would let a piece offered in the cycle a line becomes full see the line written back under it, which the apply budget counts on not happening. |
-| 21 | The top-level testbench assumes the full size. | Built at the layout's reduced sizes with the RTL or with the synthesized netlist, 60 of the 175 top-level runs of the regression list and 37 of 50 further `system_random` seeds fail, with the same message on both (for example a CPU load that reads data no write stored). Whether these are only the tests' full-size assumptions (for example the windows 4 to 15 that the tests program) or a fault of the reduced build has not been settled. The full-size bridge passes every run of the regression and the soak. |
+| 21 | The top-level testbench assumes the full size. | Built at the layout's reduced sizes with the RTL or with the synthesized netlist, 60 of the 175 top-level runs of the regression list and 37 of 50 further `system_random` seeds fail, with the same message on both (for example a CPU load that reads data no write stored). A triage of the `system_random` seeds found two testbench assumptions and no RTL fault. With an 8-beat W buffer the rest of a burst can wait for a line buffer while its first piece is already visible, as the specification allows, and the CPU check learns a burst's data only once all its beats are in (the device-read check already handles this case). The test also draws read IDs 4 to 7, which a 2-bit ID port truncates, so the logged error record names another ID. With a 16-beat W buffer and 4-bit IDs every failing seed of that triage passes. The other failing tests at reduced sizes were not analysed. The full-size bridge passes every run of the regression and the soak. |
 | 22 | slang stops on the testbench at `tb_top.sv`, where the upset test forces a value outside the apply state enum into the state register without a cast. | CI lints the design and its checkers with slang and builds the testbench with Verilator, which accepts it. |
 | 23 | Release 1.1 is not signed off. | `make pnr` has no routed result (item 1), so `make gate` has not run on a routed netlist. `make model` was not run on this tree (the models did not change since its last run). |
