@@ -121,8 +121,9 @@ module hb_lb_evict
   // CLOSE REQUESTS
   // A drain leaves a line open while a waiting coherent piece hits it. The
   // piece comes from a port that the drain waits for anyway, and it waits
-  // only for the line's uncommitted bytes, so the deferral ends once it has
-  // merged. Closing first would cost a WriteBack and a second ownership.
+  // only for the line's uncommitted bytes or a tracker entry, so the deferral
+  // ends once it has merged. Closing first would cost a WriteBack and a
+  // second ownership.
   always_comb begin
     for (int unsigned l = 0; l < NUM_LINES; l++) begin
       evict_line_close_s0[l] = closable_s0[l] && (idle_hit_s0[l] || low_water_pick_s0[l]
