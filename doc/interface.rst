@@ -185,9 +185,10 @@ beat after beat AWLEN+1.
 **Commit order.** A piece commits only after all pieces of the older bursts
 of its stream have committed. The order in which the pieces of one burst
 commit is free, and bursts of different streams commit in any order. The
-bridge commits the coherent pieces of one burst in address order, so a
-coherent piece also waits for the pieces of its burst placed before it,
-while the non-coherent pieces of one burst never wait for each other.
+bridge commits the coherent pieces of one burst in the order they are
+placed, which is burst order, so a coherent piece also waits for the pieces
+of its burst placed before it. The non-coherent pieces of one burst never
+wait for each other.
 
 **B responses.**
 
@@ -214,9 +215,10 @@ its own WriteNoSnoop gets an error response. A dropped piece never becomes
 visible. The pieces of younger bursts ordered behind it are dropped too,
 directly or through other dropped pieces. Pieces of its own burst that
 committed stay visible, and whether one that has not yet committed commits
-or is dropped is free (the bridge drops the coherent pieces placed after it
-and lets the non-coherent ones go on). The burst
-answers SLVERR, and the drop sets ``IRQ_STATUS.DROP``.
+or is dropped is free. The bridge drops the coherent pieces placed after it
+and the pieces placed after the stream is marked (see Sticky drop), and
+lets the other non-coherent pieces go on. The burst answers SLVERR, and the
+drop sets ``IRQ_STATUS.DROP``.
 
 **Sticky drop.** Every dropped piece also marks its stream on its port. A
 strict write marks the whole port and any other write its AXI ID. A strict
@@ -250,8 +252,9 @@ placement hits that line when the line's last write commits (typically its
 bytes overlapped a write that had not yet committed) and the line is not
 closed, the write is placed in the line after the commit, and the line is
 not written back or requested again in between. Only the one piece each
-port offers at a time holds a line this way. A write that first reaches placement in the cycle of that commit
-may or may not hold the line. A line closes when:
+port offers at a time holds a line this way. A write that first reaches
+placement in the cycle of that commit may or may not hold the line. A line
+closes when:
 
 * it has had no placement and no commit for ``EVICT.IDLE_CYCLES`` cycles
 * fewer lines than ``EVICT.LOW_WATER`` are free, closing or evicting
@@ -647,12 +650,12 @@ so CR responses and CD data follow AC order.
 eviction is requested but whose WriteBack or Evict has not yet been taken
 for issue. An invalidating snoop cancels such an eviction, no AW is sent for
 it, and the line answers as owned. A ReadOnce snoop is answered as for an
-owned line and the eviction goes ahead. A WriteBack counts as issued from the cycle in which the
-bridge commits to raising ``ace_awvalid`` for it, which is one cycle before
-AWVALID rises. A snoop handshake in that same cycle meets an issued
-WriteBack. A snoop handshake in the cycle of the WriteBack's B handshake
-still meets the issued WriteBack, and one in the next cycle finds the line
-not held. The image is dirty when the fill had PassDirty or any write has
+owned line and the eviction goes ahead. A WriteBack counts as issued from
+the cycle in which the bridge commits to raising ``ace_awvalid`` for it,
+which is one cycle before AWVALID rises. A snoop handshake in that same
+cycle meets an issued WriteBack. A snoop handshake in the cycle of the
+WriteBack's B handshake still meets the issued WriteBack, and one in the next
+cycle finds the line not held. The image is dirty when the fill had PassDirty or any write has
 committed since the fill.
 
 The WriteBack row follows the rule for a snoop that meets a WriteBack or
@@ -665,7 +668,8 @@ of this is listed under the interconnect assumptions below.
 A line that loses ownership while it holds uncommitted writes keeps them
 pending and requests the line again with ReadUnique once its snoop data have
 been read out and its CR handshake has taken place. Its committed bytes are
-not re-applied, since they went out with the snoop. The younger writes of its streams keep waiting behind it.
+not re-applied, since they went out with the snoop. The younger writes of
+its streams keep waiting behind it.
 
 CD data are four beats in wrap order, starting with the 16-byte word of
 ``ace_acaddr``. CD beats may come before the CR handshake.
@@ -895,12 +899,12 @@ Counting the first access cycle of that write as cycle 0, so that
    64 drain cycles, whichever comes first. A line that a coherent write
    offered for placement hits (for example because its bytes overlap a write
    that has not yet committed) is not closed by the drain until that write
-   has been placed.
-   The drain waits for that write in any case, and closing the line first
-   would cost a WriteBack and a second ownership request. Any other close
-   reason still closes the line at once. From cycle 3 until the switch or
-   the abort, a waiting WriteNoSnoop is issued on AW ahead of any WriteBack
-   or Evict that has not yet been chosen for AW, and W bursts keep AW order.
+   has been placed. The drain waits for that write in any case, and closing
+   the line first would cost a WriteBack and a second ownership request. Any
+   other close reason still closes the line at once. From cycle 3 until the
+   switch or the abort, a waiting WriteNoSnoop is issued on AW ahead of any
+   WriteBack or Evict that has not yet been chosen for AW, and W bursts keep
+   AW order.
 4. When the drain has been complete for two cycles in a row, the active copy
    takes the shadow copy and ``EPOCH`` increments in one cycle. The affected
    ports take AW and AR again from the cycle after that.
