@@ -3,10 +3,10 @@ Microarchitecture
 
 The bridge is a small write-back ownership cache. Device writes are cut into
 line pieces, each piece takes a tracker entry, and the pieces of one line
-share a line buffer. A line buffer asks the interconnect for Unique
-ownership as soon as it is allocated, without waiting for older writes. A
-piece commits when its line is owned, its data are complete and every piece
-of the older bursts of its stream has committed. Committed lines are later written back
+share a line buffer. A line buffer asks the interconnect for Unique ownership
+as soon as it is allocated, without waiting for older writes. A piece commits
+when its line is owned, its data are complete and every piece of the older
+bursts of its stream has committed. Committed lines are later written back
 with WriteBack. Reads go out as ReadOnce or ReadNoSnoop after a hazard check
 against the line buffers.
 
@@ -56,8 +56,9 @@ Terms
 * Ordering rule. A write is one burst. It waits for an older write of the
   same port when either of them is strict or both carry the same AXI ID.
   Writes linked by this rule form a stream. Every piece of a burst waits for
-  every piece of the older bursts of its stream, and the pieces of one burst
-  do not wait for each other.
+  every piece of the older bursts of its stream. A coherent piece also waits
+  for the pieces of its own burst placed before it, and the non-coherent
+  pieces of one burst do not wait for each other.
 * Commit is the cycle in which a piece's bytes join the visible image of its
   line. A burst's B is sent once every one of its pieces has committed or
   been dropped.
@@ -105,7 +106,8 @@ latency the largest at the slow corner, so every port check takes the
 pessimistic edge at both corners. OpenSTA keeps one early and one late figure
 for all corners, which is why the two corners are combined this way. The
 layout flow takes both figures from its own tree after clock tree synthesis
-and before any repair, and the SDC carries the figures of the last layout.
+and before any repair. The SDC carries the figures of an earlier layout,
+which ``make synth`` uses.
 The maximum port delay is 30% of the period and the minimum is 0.
 
 Device ingress
@@ -129,8 +131,8 @@ Each port has its own copy of the ingress pipeline.
      - Window decode against the 16 active windows in parallel, end-address
        check against the same window, burst checks. The result is registered
        with the burst, and the B entry is loaded with the burst's piece
-       count. A burst to a non-coherent window waits here under the
-       admission limit (see Non-coherent writes).
+       count. A burst never waits here for the admission limit, which acts
+       at the AW handshake (see Non-coherent writes).
    * - P
      - Piece split. One ``piece_t`` per cycle in burst order, offered to
        allocation, each carrying its burst's B entry index. Error bursts
@@ -153,10 +155,10 @@ offered when nothing of the port waits for data. This keeps a device that
 stops sending data from holding more than two or three line buffers, so the
 other port keeps running.
 
-**B queue.** Each port keeps ``BQ_DEPTH`` B entries as a ring in AW
-acceptance order. The depth, ``NUM_TRK`` + 8, gives one entry to every burst
-that can hold a tracker entry, and 8 more to the decode stage, the
-four-entry burst FIFO, the W consumer, the B being presented and bursts that have finished
+**B queue.** Each port keeps ``BQ_DEPTH`` B entries as a ring in AW acceptance
+order. The depth, ``NUM_TRK`` + 8, gives one entry to every burst that can
+hold a tracker entry, and 8 more to the decode stage, the four-entry burst
+FIFO, the W consumer, the B being presented and bursts that have finished
 behind an older one. With fewer, the queue would stop AW on the throughput
 pattern while ``bready`` is high. The tail entry is reserved at the AW
 handshake, and a count of reserved entries against ``BQ_DEPTH`` feeds
@@ -174,14 +176,14 @@ for a dropped piece and for the last piece of a burst with a WLAST error.
 An error burst has no pieces. Its entry holds the decode response and is
 complete when the W path has consumed its last beat.
 
-Only the head entry can leave, and it is eligible once its count is zero
-(for an error burst, once its beats are consumed). The B is then driven
-from the head entry itself, with OKAY, SLVERR when the error flag is set, or
-the decode response. The entry is freed at the B handshake. Because Bs leave in AW
-order, a burst of one ID can wait for an older burst of another ID, which
-the device sees only as a later B. Nothing upstream of the queue ever waits
-for it, so ``bready`` held low stops AW acceptance once the entries run out
-and nothing else.
+Only the head entry can leave, and it is eligible once its count is zero (for
+an error burst, once its beats are consumed). The B is then driven from the
+head entry itself, with OKAY, SLVERR when the error flag is set, or the decode
+response. The entry is freed at the B handshake. Because Bs leave in AW order,
+a burst of one ID can wait for an older burst of another ID, which the device
+sees only as a later B. Nothing upstream of the queue ever waits for it, so
+``bready`` held low stops AW acceptance once the entries run out and nothing
+else.
 
 The WLAST check compares WLAST with the beat count on every beat. A mismatch
 marks the burst, and ``burst_err`` travels on the last word so that the
@@ -244,9 +246,12 @@ error, its burst's B entry index and a RACK-hold bit. Ordering lives in a
 32 x 32 dependency matrix. At placement the new row is set to the live
 entries of the same port that carry the same ID, and to all live entries of
 the port that are strict, or to all of them when the new piece is strict.
-Entries of the piece's own burst, found by port and B entry index, are left
-out, so the pieces of one burst never wait for each other. An empty row
-marks a piece whose older bursts have all committed.
+For a non-coherent piece, the entries of its own burst, found by port and B
+entry index, are left out, so the non-coherent pieces of one burst never
+wait for each other. A coherent piece keeps the earlier pieces of its burst
+in its row, since they carry its ID, and so commits after them. An empty row
+marks a piece whose older bursts, and for a coherent piece the earlier
+pieces of its own burst, have all committed.
 
 Pieces of a port are placed in burst order, so every piece of an older burst
 is placed before any piece of a younger one. The row of a piece therefore
@@ -288,11 +293,12 @@ not decode a muxed line index at the end of the retire path.
 
 **Sticky drop.** Every entry that is poisoned, by a line error, by spread or
 at placement, marks its stream in a per-port mark set. A strict entry marks
-the whole port and any other entry its ID. A piece placed later in a marked stream, or a
-strict piece on a port with any marked ID, is placed already poisoned and
-logged with code 13. Software clears the marks through ``DROP_STICKY``, and a
-mark set in the cycle of the clear stays. Ending the drop at the first error
-B instead would let a flag already waiting at the port through.
+the whole port and any other entry its ID. A piece placed later in a marked
+stream, or a strict piece on a port with any marked ID, is placed already
+poisoned and logged with code 13. Software clears the marks through
+``DROP_STICKY``, and a mark set in the cycle of the clear stays. Ending the
+drop at the first error B instead would let a flag already waiting at the port
+through.
 
 **RACK hold.** In the first cycle a line reads as owned, every entry of the
 line that is ready (not poisoned, row empty, data complete) sets its hold bit.
@@ -409,26 +415,28 @@ A ReadUnique response with PassDirty marks the image dirty.
 **Snoop and commit in one cycle.** A commit in the cycle of the AC handshake
 is ordered before the snoop. The line classes are captured from flop state,
 but the dirty bit that sets PassDirty is captured after the commits of that
-cycle and the CD data are read later, so the snooper always gets the bytes
-it is told are dirty. In the lookup cycle that follows, ``lb_trk_commit_ok_q``
-is low for every line, and from then on the hit line is locked. No snoop hit
+cycle and the CD data are read later, so the snooper always gets the bytes it
+is told are dirty. In the lookup cycle that follows, ``lb_trk_commit_ok_q`` is
+low for every line, and from then on the hit line is locked. No snoop hit
 reaches the tracker's retire decision, so the lock costs one flop on that
-path, and the freeze costs every line one commit cycle per snoop. A write that was not yet eligible stays
-pending in the lost line, its stream keeps waiting behind it, and it commits
-after the line is owned again. A stream head always commits at its next
-ownership response because of the RACK hold, so CPU polling cannot starve a
-stream.
+path, and the freeze costs every line one commit cycle per snoop. A write that
+was not yet eligible stays pending in the lost line, its stream keeps waiting
+behind it, and it commits after the line is owned again. A stream head always
+commits at its next ownership response because of the RACK hold, so CPU
+polling cannot starve a stream.
 
 Drop
 ----
 
 A piece is dropped when its line's ReadUnique or MakeUnique fails, or when
 its own WriteNoSnoop fails. Every live entry of the failed line is poisoned,
-and poison spreads along the rows to everything ordered behind. Pieces of the
-same burst are not in each other's rows, so a sibling in another line is not
-poisoned by spread. A sibling that is already placed commits as usual, and
-one placed after the stream's mark is set is placed poisoned. Either way the
-burst's B entry has collected the error bit and the burst answers SLVERR.
+and poison spreads along the rows to everything ordered behind. A coherent
+piece placed after the failed one has it in its row and is poisoned by
+spread. The non-coherent pieces of one burst are not in each other's rows,
+so a sibling in another line is not poisoned by spread. A non-coherent
+sibling that is already placed commits as usual, and any piece placed after
+the stream's mark is set is placed poisoned. Either way the burst's B entry
+has collected the error bit and the burst answers SLVERR.
 Dropped pieces release their entries, the line is freed, the error is logged
 and ``IRQ_STATUS.DROP`` is set.
 
@@ -924,12 +932,11 @@ carries 0.9 WriteBack reads per cycle plus CD reads.
 **ReadOnce gain.** The request path takes 4 cycles from the device AR
 handshake to ``ace_arvalid``: the ingress decode register, the ingress request
 register, the read path AR register and the engine AR register. The response
-path takes 2: the engine R register and the device R register, loaded from
-the forward of the slot write. That is 6 in all. The top-level test ``read_latency`` measures the gain
-for a lone ReadOnce and with write traffic on the other port, and the README
-gives the result.
-Two reads that reach the read path in the same cycle are issued one cycle
-apart, so the second gains 7.
+path takes 2: the engine R register and the device R register, loaded from the
+forward of the slot write. That is 6 in all. The top-level test
+``read_latency`` measures the gain for a lone ReadOnce and with write traffic
+on the other port, and the README gives the result. Two reads that reach the
+read path in the same cycle are issued one cycle apart, so the second gains 7.
 
 We accept that, because both ports cannot issue one piece per cycle each
 without a second AR register and the engine takes one AR per cycle anyway.
@@ -1047,7 +1054,7 @@ Measured in ``make test`` (each run prints its apply times):
      - longest apply
      - bound checked
    * - ``apply_bound_random``, seeds 1 to 8, 8 applies each
-     - 121 to 249 cycles
+     - 121 to 232 cycles
      - 256, plus the long-burst allowance
    * - ``apply_nc_chain_flip`` (chain C in a window flipping with 26 held
        lines), APPLY after N2 and after C
@@ -1063,5 +1070,6 @@ Measured in ``make test`` (each run prints its apply times):
      - 137 and 314 cycles
      - 324 and 612
 
-The longest random apply, 249 cycles, leaves 7 cycles of margin. ``make soak``
-runs ``apply_bound_random`` on seeds 1 to 100 as well.
+The longest random apply on those seeds, 232 cycles, leaves 24 cycles of
+margin. ``make soak`` runs ``apply_bound_random`` on seeds 1 to 100 as well,
+and its longest apply took 247 cycles.
