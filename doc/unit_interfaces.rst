@@ -184,11 +184,12 @@ image, with the strobes in ``strb``). ``ace_lb_wr_ready_s0`` takes it.
 (``snp_lb_freeze_s0``) while the request stays in the output register, so
 the engine must not expect a raised valid to stay high.
 
-A WriteNoSnoop is requested only while ``trk_lb_line_ready_s0`` of its
-line is high. WriteBack and Evict requests wait in one ring and WriteNoSnoop
-requests in another, and the two take turns for the output register. While
-``reg_all_drain_q`` is high (an apply drains) a queued WriteNoSnoop goes
-ahead of every queued WriteBack or Evict. A request already in the output register stays there.
+A WriteNoSnoop is requested only while ``trk_lb_line_ready_s0`` of its line is
+high. WriteBack and Evict requests wait in one ring and WriteNoSnoop requests
+in another, and the two take turns for the output register. While
+``reg_all_drain_q`` is high (an apply drains) a queued WriteNoSnoop goes ahead
+of every queued WriteBack or Evict. A request already in the output register
+stays there.
 
 A fully written owned line does not request its WriteBack while a coherent
 piece on ``ing_lb_piece_q`` of either port has its address, unless the line
