@@ -1,12 +1,12 @@
 Verification plan
 =================
 
-We verify the bridge against ``interface.rst`` with one transaction-level
-reference model, a class-based testbench in Verilator, two unit benches,
-bound assertion checkers and two Murphi models. The model and the tests are
-written from the specification without reading the RTL. Where the two
-disagree, the specification decides which one is fixed. Expected values come
-from the model and never from the design.
+We verify the bridge against the Interface document with one transaction-level
+reference model, a class-based testbench in Verilator, two unit benches, bound
+assertion checkers and two Murphi models. The model and the tests are written
+from the specification without reading the RTL. Where the two disagree, the
+specification decides which one is fixed. Expected values come from the model
+and never from the design.
 
 Testbench
 ---------
@@ -68,7 +68,7 @@ Reference model
 ---------------
 
 The model takes the device transactions as the agents issue them and
-computes, from the rules in ``interface.rst``:
+computes, from the rules in the Interface document:
 
 * decode outcome, pieces and byte lanes of each burst, under the table in
   force when its AW or AR was accepted
@@ -95,16 +95,16 @@ Unit benches
 ------------
 
 Only the tracker and the line buffer get benches of their own. Each drives
-the unit's ports from ``unit_interfaces.rst`` with a random environment and
-checks it against a small model of that unit's rules.
+the unit's ports from the Unit interfaces document with a random environment
+and checks it against a small model of that unit's rules.
 
 * ``dv/unit/tracker`` (``tb_tracker``) drives placements, device words,
   line status and errors, and checks retire order, poison spread, sticky
   marks, RACK hold, and the B entry index and error bit that every retire
   reports to its port. No device input enters the retire condition. The
   random stimulus makes each line coherent or non-coherent for the whole
-  run, as a line buffer line is one or the other, and every directed piece
-  is non-coherent.
+  run, as a line buffer line is one or the other. The directed pieces are
+  non-coherent, apart from the coherent burst of ``nc_burst``.
 * ``dv/unit/line_buffer`` (``tb_line_buffer``) drives pieces, words, fills,
   retires and write responses, and checks placement and waits, the
   ownership request type, eviction reasons and the ACE requests.
@@ -231,12 +231,12 @@ Writes and errors
        stream. No flag WriteNoSnoop raises AWVALID before the last data
        piece has its B, and two WriteNoSnoops of one burst are outstanding
        together
-     - fails on the release 1.0 RTL
+     - passes, fails on the release 1.0 RTL
    * - ``nc_piece_b_reverse``
      - the interconnect answers the three WriteNoSnoops of a burst youngest
        first, in a strict and in a relaxed window. The device B follows the
        last of them
-     - fails on the release 1.0 RTL
+     - passes, fails on the release 1.0 RTL
    * - ``nc_wns_err_first_piece``, ``nc_wns_err_middle_piece``
      - WriteNoSnoop error on the first or the middle piece of a three-piece
        burst with a flag behind it. Both answer SLVERR, the flag and the
@@ -249,7 +249,7 @@ Writes and errors
        WriteNoSnoop (second round). The strict flag is taken only after the
        error B, answers SLVERR and never lands, while the other IDs answer
        OKAY. A flag after the clear lands
-     - fails on the release 1.0 RTL
+     - passes, fails on the release 1.0 RTL
 
 The write scoreboard checks visibility order per burst. The pieces of one
 burst may become visible in any order, but each of them waits for every
@@ -642,10 +642,9 @@ test-build``, outside CI. ``TEST_JOBS`` sets how many runs go at once.
 
 The isolation tests hold one device's BREADY low with the CPU agents on its
 lines, and build the apply cases found in the review of the revisions after
-release 1.0. A testbench monitor on the ACE port checks ``RACK_BOUND`` (48
-cycles from the last R beat of every ReadUnique or MakeUnique to its RACK,
-where no AC handshake falls in between), and the CPU agents report how long
-each access waited.
+release 1.0. A testbench monitor on the ACE port checks ``RACK_BOUND`` for
+every ReadUnique or MakeUnique with no AC handshake between its last R beat
+and its RACK, and the CPU agents report how long each access waited.
 
 .. list-table::
    :header-rows: 1
@@ -663,7 +662,7 @@ each access waited.
    * - ``apply_bound_random``
      - every apply within its bound under the target's conditions, seeds 1
        to 8. Reports its longest ``apply time``
-     - fails on all eight seeds, known issue
+     - passes, fails on all eight seeds on the release 1.0 RTL
    * - ``bready_low_isolation``
      - seeds 1 and 2. Port 0 holds BREADY low for 5,000 cycles while its
        tagged writes target the CPU lines. Every CPU access within 1,000
@@ -673,14 +672,14 @@ each access waited.
        AWREADY is low while all are reserved and no AW is refused for 1,000
        cycles below that. After BREADY rises, B in AW order on each port, CPU
        scoreboard and memory
-     - fails on release 1.0, known issue
+     - passes, fails on the release 1.0 RTL
    * - ``bready_low_reset``
      - as ``bready_low_isolation``, with reset asserted at the end of the
        stall while BREADY is still low. Quiet outputs in reset, an access at
        reset release answered SLVERR and logged with code 3, registers at
        reset values, then traffic with the CPU agents on fresh lines and the
        same final checks
-     - fails on release 1.0, known issue
+     - passes, fails on the release 1.0 RTL
    * - ``apply_nc_chain_flip``
      - 26 partly written lines of port 0 held in window 0 (idle counter off,
        ``LOW_WATER`` 1). A strict chain of one ID runs (whole line in window
@@ -688,14 +687,15 @@ each access waited.
        and the APPLY write that turns window 0 non-coherent follows the AW of
        the second non-coherent burst in one case and of the last burst in the
        other. Apply within 256 cycles, no line held after it, memory
-     - fails on release 1.0 (340 and 336 cycles), known issue
+     - passes, fails on the release 1.0 RTL (340 and 336 cycles)
    * - ``full_line_waiting_write_apply``
      - both ports stream whole lines into window 1 while port 0 sends two
        pairs of a whole-line write and a write of the same bytes with
        another ID. The APPLY write (window 1 to strict) follows the last
        pair. Apply within 256 cycles, each pair line taken and written back
        exactly once, memory
-     - fails on release 1.0 (280 cycles, each line taken twice), known issue
+     - passes, fails on the release 1.0 RTL (280 cycles, each line taken
+       twice)
    * - ``full_line_waiting_write_read``
      - a whole-line write, a write of the same bytes with another ID waiting
        behind it and a port 1 read of the line, without and then with an
@@ -731,7 +731,7 @@ each access waited.
        apply under whole-line traffic on both ports. Bound 256 cycles plus
        one per beat beyond 16 and 4 per piece beyond three (324 and 612),
        memory
-     - fails on release 1.0 (470 and 1,691 cycles), known issue
+     - passes, fails on the release 1.0 RTL (470 and 1,691 cycles)
    * - ``hunt_snoop_storm``
      - one CPU line per coherent window, CPU agents without think time and
        60% partial writes to those lines from both ports, with every check
@@ -811,7 +811,7 @@ Cover points and error log
        that were ready at the fill, and one 100 cycles later finds all six.
        Port 1 gets its Bs meanwhile, and the Bs of port 0 come in AW order
        once BREADY rises
-     - fails on the 1.0 RTL
+     - passes, fails on the release 1.0 RTL
    * - ``b_queue_full``
      - with BREADY low, a port takes bursts until all ``BQ_DEPTH`` B
        entries are reserved, an error burst among the last eight, and one
@@ -821,7 +821,7 @@ Cover points and error log
        alternating the ports, then random traffic with error bursts and B
        backpressure. Bs in AW order, each against the model, and the error
        log of each round
-     - fails on the 1.0 RTL
+     - passes, fails on the release 1.0 RTL
    * - ``evict_no_free_line``
      - two-beat partial writes to 40 lines with ``LOW_WATER`` 6, then to 48
        new lines with a write of 0 to ``LOW_WATER`` (clamped to 1) and the
@@ -883,6 +883,27 @@ Tracker bench
      - ready entries when ``commit_ok`` drops on a steal, none retires while
        it is low, the head retires first at the new ownership and RACK hold
        covers exactly the entries ready then
+     - passes
+   * - ``random_nc``
+     - seeds 1 and 2, non-coherent bursts of up to 8 pieces behind a device
+       slow to take its Bs. The run fails if the B entries of a port never
+       run out
+     - passes
+   * - ``nc_burst``
+     - an older burst holds back a three-piece non-coherent burst, whose
+       last two pieces then retire ahead of the first. A coherent burst
+       behind it waits for all three and keeps its own order
+     - passes
+   * - ``nc_drop``
+     - a line error on the first piece of a three-piece non-coherent burst
+       drops it and the flag behind it in the stream, while the other two
+       pieces and a piece of the other port commit. Two bursts report an
+       error and the port's stream is marked
+     - passes
+   * - ``nc_drop_late``
+     - a piece of a failed non-coherent burst placed after the failure is
+       dropped by the stream mark and logged, and the sibling placed before
+       it commits
      - passes
 
 Line buffer bench
@@ -1142,7 +1163,7 @@ Protocol models
 ---------------
 
 ``make model`` runs ``model/hb_message.m`` and ``model/hb_pipeline.m`` with
-rumur outside CI. ``protocol_models.rst`` gives their scope, what each
+rumur outside CI. The Protocol models document gives their scope, what each
 leaves out, the state counts and run times, and the counterexamples.
 PM-1, PM-3 and MM-1 are directed sequences in ``pm_mm_cases``. MM-2 is the
 case of ``make_unique_snooped`` and MM-3 that of ``snoop_closing_evicting``.
@@ -1154,13 +1175,14 @@ Formal
 
 ``make formal`` runs ``scripts/formal.sh``, which proves eight groups of
 properties with SymbiYosys in twelve runs. Each group has a harness in
-``dv/formal/`` that instantiates the real units and constrains only their inputs, each
-assumption marked by a short label. Reduced sizes are set through the
-package size defines (``HB_NUM_LINES``, ``HB_NUM_TRK``, ``HB_NUM_WINDOWS``,
-``HB_NUM_RD_SLOTS``, ``HB_AXI_ID_W``) in the ``read_slang`` line of each ``.sby`` file, so no
-source file is copied or edited. Yosys takes only immediate assertions and
-one-expression ``assert property``, so each harness registers one violation
-flag per property and asserts that it stays low.
+``dv/formal/`` that instantiates the real units and constrains only their
+inputs, each assumption marked by a short label. Reduced sizes are set through
+the package size defines (``HB_NUM_LINES``, ``HB_NUM_TRK``,
+``HB_NUM_WINDOWS``, ``HB_NUM_RD_SLOTS``, ``HB_AXI_ID_W``) in the
+``read_slang`` line of each ``.sby`` file, so no source file is copied or
+edited. Yosys takes only immediate assertions and one-expression
+``assert property``, so each harness registers one violation flag per
+property and asserts that it stays low.
 
 .. list-table::
    :header-rows: 1
@@ -1256,11 +1278,11 @@ none is assumed:
 - ``cr_wait``: the lookup cycle is the first cycle of a CR wait, and CRVALID
   is asserted in the second.
 
-With these, induction closes at depth 3 at both sizes. At 2 lines,
-depths 1 and 2 fail on states that the base case does not reach. A run
-at 8 lines and 8 entries did not finish within the run limit. The cover task of the same harness
-reaches ``refill_after_take`` (a fill without error of a line that
-an invalidating snoop took since its previous fill) at step 19 and
+With these, induction closes at depth 3 at both sizes. At 2 lines, depths 1
+and 2 fail on states that the base case does not reach. A run at 8 lines and 8
+entries did not finish within the run limit. The cover task of the same
+harness reaches ``refill_after_take`` (a fill without error of a line that an
+invalidating snoop took since its previous fill) at step 19 and
 ``writeback_after_refill`` (a WriteBack from such a fill) at step 23.
 
 The ingress group includes the tracker, with the line buffer replaced by
