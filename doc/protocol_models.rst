@@ -21,12 +21,11 @@ Message model
 -------------
 
 The model holds two strict write streams, four lines, the bridge's line
-states, one interconnect with a per-line serialization point, one CPU agent with an
-Invalid, Shared, UniqueClean and UniqueDirty cache, and a third party that
-issues MakeInvalid (ReadOnce and CleanInvalid can be enabled with
-``THIRD_PARTY_READS``). Channels are one slot per line and message type, and
-a message that arrives in a state that does not expect it fails an
-assertion.
+states, one interconnect with a per-line serialization point, one CPU agent
+with an Invalid, Shared, UniqueClean and UniqueDirty cache, and a third party
+that issues MakeInvalid (ReadOnce and CleanInvalid can be enabled with
+``THIRD_PARTY_READS``). Channels are one slot per line and message type, and a
+message that arrives in a state that does not expect it fails an assertion.
 
 A write is one burst and is placed as line pieces. When a stream places its
 second piece, a rule input says whether the piece belongs to the burst of the
@@ -381,3 +380,13 @@ BREADY never goes low. Every snoop invalidates (ReadOnce is left out), the
 snoop lock ends in the cycle after the lookup as if CR and all CD words were
 taken at once, and a line keeps its address, so line reuse under a new tag
 is not modelled.
+
+Both models leave the pieces of one burst unordered with each other, as the
+interface allows, and every piece in them is coherent. The RTL keeps that
+freedom for non-coherent pieces only. It commits the coherent pieces of one
+burst in burst order, so a later coherent piece is not a stream head while an
+earlier piece of its burst is live, and a line it takes in that time asks for
+ownership with ReadUnique. That ordering is not model checked. The decisions
+above on two pieces of a burst that are ready together, and on a MakeUnique
+piece beside a dropped sibling, therefore describe the models, not the
+coherent pieces of the RTL.
