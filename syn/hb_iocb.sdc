@@ -14,9 +14,9 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # is the fast corner's smallest and the late figure the slow corner's
 # largest, which keeps every port check pessimistic at both corners.
 # Figures from the clock insertion line of the clock tree stage log
-# (4_1_cts) of make pnr at the reduced sizes, placement parasitics. The
-# layout flow replaces them after its clock tree stage with the figures of
-# the tree it has just built.
+# (4_1_cts) of an earlier make pnr at the reduced sizes, placement
+# parasitics. make synth uses them as they are. The layout flow replaces them
+# after clock tree synthesis with the figures of the tree it has just built.
 set port_latency_early 0.903
 set port_latency_late 2.086
 create_clock -name clk_port -period $clk_period
