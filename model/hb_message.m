@@ -1,5 +1,3 @@
--- Message-level model of line ownership and ordered commit in the bridge.
-
 -- SIZES AND OPTIONS
 const
   NUM_STREAMS: 2;

@@ -1,5 +1,3 @@
--- Cycle model of allocation, commit and the registered snoop lookup over the line tables.
-
 -- SIZES AND OPTIONS
 const
   NUM_PORTS: 2;

@@ -1,5 +1,3 @@
-# Clock insertion delay of the bridge's own tree at one corner.
-
 # Smallest and largest insertion delay to any clock sink, rising edge
 proc hb_clock_insertion {corner} {
   sta::redirect_string_begin

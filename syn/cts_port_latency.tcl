@@ -1,5 +1,3 @@
-# Port clock latency from the tree just built, and the repair after it.
-
 # The flow's own repair after clock tree synthesis is switched off
 # (SKIP_CTS_REPAIR_TIMING) and run here instead, so that every hold and setup
 # repair sees the insertion delays of this tree at the ports rather than the

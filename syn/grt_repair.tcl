@@ -1,5 +1,3 @@
-# Timing repair after the antenna repair of global routing.
-
 # The flow repairs setup and hold before it repairs antennas, and the jumpers
 # and diodes that the antenna repair adds move both. The repair is run once
 # more here on the global-route parasitics, the new cells are routed

@@ -1,5 +1,3 @@
-# Line RAM and reorder buffer macros, placed by hand in two columns of six rows.
-
 # Rows are paired back to back, so every macro has its pin edge (the bottom
 # edge in R0) facing a standard cell band and no channel is needed between a
 # macro back and the next pin edge. From the bottom: single row facing up,

@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Lays out the bridge at the reduced sizes with the OpenROAD flow.
 set -euo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)

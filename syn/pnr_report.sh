@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Prints the sign-off figures of a finished layout run and fails on any miss.
 set -uo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)

@@ -1,5 +1,3 @@
-# Routed timing at both corners and routing completeness of the final layout.
-
 # INPUTS
 define_corners slow fast
 foreach lib_file $::env(HB_SLOW_LIBS) {

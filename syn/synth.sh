@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Synthesizes the bridge with the OpenROAD flow and times the netlist.
 set -euo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)

@@ -1,5 +1,3 @@
-# Pre-placement setup timing of the synthesized netlist at the slow corner.
-
 # INPUTS
 foreach lib_file $::env(HB_SLOW_LIBS) {
   read_liberty $lib_file

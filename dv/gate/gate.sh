@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Gate-level checks of the laid-out build: reset from X and one top-level test.
 set -euo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
