@@ -23,7 +23,8 @@ set_clock_latency $latency_late [get_clocks clk]
 # DATA ENDPOINTS
 # The reset tree is not buffered before placement, so one flop drives every
 # reset pin and its delay says nothing yet. Recovery checks and paths that
-# start at the reset synchronizer are left out here and listed separately.
+# start at the reset synchronizer are left out here, and the data endpoints
+# those paths reach are listed before they are cut.
 set sta_recovery_removal_checks_enabled 0
 set macro_cells [get_cells -hierarchical -filter "ref_name == $::env(HB_MACRO)"]
 set macro_pins [get_pins -of_objects $macro_cells -filter "direction == input"]
