@@ -1192,10 +1192,11 @@ property and asserts that it stays low.
      - properties
      - run
    * - ``hb_tracker``
-     - ordering within a stream, exactly-once retire, no lost entry, one
-       retire per port, drop of everything behind an error, placement only
-       into a free entry, complete data at retire, progress of an eligible
-       head within 31 cycles
+     - ordering over the bursts of a stream, exactly-once retire, no lost
+       entry, one retire per port, drop of everything behind an error,
+       placement only into a free entry, complete data at retire, progress
+       of an eligible head within 31 cycles, and the B entry index and error
+       bit that every retire reports
      - unbounded (abc pdr) at 4 entries, 4 lines and 4 IDs per port, and
        bounded to depth 10 (smtbmc yices) at full size
    * - ``hb_snoop_bound``
@@ -1233,14 +1234,18 @@ property and asserts that it stays low.
        after a snoop and its WriteBack
    * - ``hb_ingress_trk``
      - no B without an accepted AW, no AW left without a B once the port and
-       its tracker entries are idle, B class in AW order per ID, pieces of a
-       burst carry the window, coherent and strict bits of the table active
-       at its AW handshake, a W beat reaches the line buffer at most once,
-       and a full-width beat of a good burst has reached it once the port
-       has been idle for two cycles
+       its tracker entries are idle, the B of a watched burst in AW order per
+       port with its response class and only after every piece of the burst
+       has been placed and retired, live pieces of a port sharing a B entry
+       exactly when they belong to one burst, pieces of a burst carry the
+       window, coherent and strict bits of the table active at its AW
+       handshake, a W beat reaches the line buffer at most once, and a
+       full-width beat of a good burst has reached it once the port has been
+       idle for two cycles
      - bounded to depth 16 (smtbmc bitwuzla) at 4 entries, 2 lines, 2
        windows and 2 IDs per port. A cover run (smtbmc bitwuzla, depth 16)
-       reaches the B, piece and beat checks of the watched burst and beat
+       reaches the B, piece and beat checks of the watched burst and beat,
+       and the B check of a burst with more than one piece
 
 The line buffer group includes the tracker and the snoop responder. The
 ACE side is a responder that sends fill beats only for an issued ownership
@@ -1312,11 +1317,10 @@ pushed the ingress cover run close to the run limit.
 
 We have not made the ingress group unbounded. Its properties count bursts
 and beats across the AW decode register, the burst, placement and B
-queues, the W buffer and the tracker, and B responses come from two
-sources (the tracker and the W path), so an inductive proof needs
-per-ID counts over every queue as further invariants. An abc pdr run of
-the harness as it stands, made by hand, proved none of the six
-properties in over 15 minutes.
+queues, the W buffer and the tracker, so an inductive proof needs per-ID
+counts over every queue as further invariants. An abc pdr run of the
+harness with its first six properties, made by hand, proved none of them
+in over 15 minutes.
 
 The snoop bound proof leaves every line state input free, so it covers
 every state the line buffer can present, including a commit one cycle
@@ -1364,12 +1368,16 @@ testbench:
    * - ``hb_exactly_once_checker``
      - ``b_once_a``, ``b_order_a``, ``b_lost_a``, ``epoch_table_a``,
        ``beat_lost_a``, ``beat_once_a``
+   * - ``hb_burst_order_checker``
+     - ``b_after_pieces_a`` and ``b_after_all_pieces_a`` (for
+       ``b_after_pieces``)
 
 The snoop capture checks in simulation compare the line states with a
 copy of the owned and WriteBack-issued vectors that the checker takes at
 the AC handshake itself, because the snoop responder's capture register
 lies outside the line buffer. ``cr_wait`` has no assertion of its own in
 simulation, where ``cr_bound_a`` checks the bound that it supports.
+``bq_per_burst`` has no assertion in simulation.
 
 In simulation the B order and table checks follow every burst rather than
 one chosen burst. The watched W beat needs a data value that no other beat
