@@ -1370,7 +1370,9 @@ testbench:
        ``beat_lost_a``, ``beat_once_a``
    * - ``hb_burst_order_checker``
      - ``b_after_pieces_a`` and ``b_after_all_pieces_a`` (for
-       ``b_after_pieces``)
+       ``b_after_pieces``), ``retire_report_a`` and
+       ``retire_report_entry_a`` (for the tracker's ``report`` without its
+       error bit, which the tracker bench checks)
 
 The snoop capture checks in simulation compare the line states with a
 copy of the owned and WriteBack-issued vectors that the checker takes at
