@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Runs the regression list on the coverage benches, or takes the data of make
-# test, then merges and reports line, branch and cover point coverage of the RTL.
 set -u
 cov=build/cov
 list=dv/tests/cases/regression.list
