@@ -142,8 +142,9 @@ module hb_lb_alloc
   end
 
   // A coherent piece that hits a coherent line merges once the line's
-  // uncommitted bytes are gone, so that line keeps its WriteBack back. A
-  // non-coherent piece waits for the release instead and holds nothing.
+  // uncommitted bytes are gone, so that line holds back its WriteBack and
+  // its drain close. A non-coherent piece waits for the release instead and
+  // holds nothing.
   always_comb begin
     alloc_evict_hold_s0 = '0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin

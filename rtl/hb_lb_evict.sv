@@ -70,8 +70,9 @@ module hb_lb_evict
   // WRITE ELIGIBILITY
   // A full line that a waiting coherent piece targets is held back, because
   // writing it back and taking it again costs a whole ownership round trip.
-  // It stays closable, so any close reason still sends it through CLOSING to
-  // its WriteBack and a read or drain never waits on the piece.
+  // It stays closable, so a read, idle expiry, low water or a waiting
+  // non-coherent piece still sends it through CLOSING to its WriteBack and a
+  // read never waits on the piece. The drain close waits for the piece.
   logic [NUM_LINES-1:0] owned_s0;
   logic [NUM_LINES-1:0] full_s0;
 

@@ -244,8 +244,9 @@ module hb_line_buffer
       && !line_snoop_steal_s0[wrq_head_line_s0];
 
   // WriteNoSnoop lines form their own class, which goes first during a
-  // drain so that a chain of non-coherent round trips never queues behind
-  // the WriteBacks of closed lines. W follows AW order in the engine.
+  // drain so that a chain of non-coherent round trips does not queue behind
+  // the WriteBacks of closed lines. A request already in the output register
+  // is not overtaken, and W follows AW order in the engine.
   logic [WR_CLASS_COUNT-1:0][NUM_LINES-1:0] wrq_want_s0;
   logic [WR_CLASS_COUNT-1:0]                wrq_first_s0;
 
