@@ -9,11 +9,11 @@ module hb_rdp_out
     input logic rst_n,
 
     // SLOT TABLE
-    input logic           [NUM_RD_SLOTS-1:0]                     slot_all_valid_q,
-    input logic           [NUM_RD_SLOTS-1:0]                     slot_all_head_s0,
-    input rdp_piece_vec_t                                        slot_all_piece_q,
-    input logic           [NUM_RD_SLOTS-1:0][    BEAT_CNT_W-1:0] slot_all_received_q,
-    input axi_resp_e      [NUM_RD_SLOTS-1:0][    LINE_BYTES-1:0] slot_all_resp_q,
+    input logic           [NUM_RD_SLOTS-1:0]                 slot_all_valid_q,
+    input logic           [NUM_RD_SLOTS-1:0]                 slot_all_head_s0,
+    input rdp_piece_vec_t                                    slot_all_piece_q,
+    input logic           [NUM_RD_SLOTS-1:0][BEAT_CNT_W-1:0] slot_all_received_q,
+    input axi_resp_e      [NUM_RD_SLOTS-1:0][LINE_BYTES-1:0] slot_all_resp_q,
 
     // BEAT BEING WRITTEN
     input logic                       beat_out_valid_s0,
