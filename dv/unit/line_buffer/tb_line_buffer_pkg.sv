@@ -395,12 +395,17 @@ package tb_line_buffer_pkg;
           window_close_cycle = 150;
           close_windows_late = NUM_WINDOWS'(1) << 3;
         end
-        "hold_back", "hold_back_read_close": begin
+        "hold_back", "hold_back_read_close", "hold_back_drain": begin
           cfg.idle_cycles = 0;
           cfg.low_water   = 0;
           void'(add_piece(0, base, 0, 63, 1, 5, 0));
           void'(add_piece(0, base, 8, 23, 1, 6, 0));
           if (name == "hold_back_read_close") rd_close_after = all_pieces[0];
+          // The drain closes the line's window before the line is owned
+          if (name == "hold_back_drain") begin
+            close_cycle = 0;
+            close_windows_late = NUM_WINDOWS'(1) << all_pieces[0].window;
+          end
         end
         "own_error": begin
           fill_err_addr.push_back(base);
@@ -1348,6 +1353,14 @@ package tb_line_buffer_pkg;
             fail("piece waiting for a full line did not merge into it");
           if (count_of(wb_count, base) != 1 || first_wr_cycle[base] < p1.retire_cycle)
             fail("full line was written back while a piece waited to merge");
+        end
+        "hold_back_drain": begin
+          if (p0.line != p1.line || count_of(own_count, base) != 1)
+            fail("drain closed a line that a waiting piece hits");
+          if (count_of(
+                  wb_count, base
+              ) != 1 || first_wr_cycle[base] < p1.retire_cycle || wr_cycle[base] > drain_start)
+            fail("line of the closing window not written back once after the waiting piece");
         end
         "hold_back_read_close": begin
           if (count_of(wb_count, base) != 2 || count_of(own_count, base) != 2)
