@@ -997,7 +997,9 @@ resource. Where it says the order is free, a test must accept either order.
    * - WriteNoSnoop against a WriteBack or Evict, both waiting for AW
      - During an apply, from cycle 3 until the switch, the WriteNoSnoop goes
        first, except that one WriteBack or Evict already chosen for AW and
-       the W beats of up to four WriteBacks already issued go ahead of it.
+       the W beats of the WriteBacks already issued go ahead of it. These
+       are at most six lines, four waiting in the engine for their data and
+       two in its W buffer.
        Otherwise their order is free.
    * - Two non-coherent writes to one address from unordered streams
      - Each takes its own line buffer, and their order at memory is free.

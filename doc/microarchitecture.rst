@@ -722,7 +722,8 @@ ACE request and writeback engine
   register is loaded, so W bursts follow AW order. Back-to-back WriteBacks
   leave no idle W cycle, and a stalled W channel never holds the RAM read
   port. A WriteNoSnoop can therefore still find the W jobs of up to four
-  WriteBacks issued before it (16 beats) ahead of its own beats.
+  WriteBacks issued before it (16 beats) ahead of its own beats, and while
+  W is stalled two more lines in the output FIFO (24 beats in all).
 * **B and WACK.** ``ace_bready`` is always high. Each B is routed by its line
   index, and WACK follows one cycle later.
 
@@ -1035,6 +1036,8 @@ show how much they cost:
 * The drain priority acts on AW. A WriteNoSnoop can still find up to four
   WriteBack W jobs (16 beats) queued ahead of its own beats, which adds up
   to 16 cycles to a round trip while closed lines are being written back.
+  The two lines of the W output FIFO add to this only while WREADY is low,
+  which the target's conditions exclude.
   By our estimate the WriteBacks of the closed lines are done before N2
   issues, so this meets the first round trip only, giving about 228 cycles
   for the ordering that can occur and 272 for the pessimistic sum.

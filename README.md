@@ -136,7 +136,7 @@ Every item below is a gap that the tests, the checks or a review found and that 
 | 10 | When two read pieces of the same address and shape are in flight at once, the read scoreboard checks a device beat's RRESP against the ACE read of either piece. | The two reads cannot be told apart at the ACE port. Data are still checked against the reference model, and every other beat against its own ACE read. |
 | 11 | The Bs of a port leave in AW order whatever their IDs. | A relaxed burst's B waits behind an older burst of another ID, and a slow older burst can use all 40 B entries of the port and stop its AW with BREADY high. The specification states the order. |
 | 12 | While a port has 2 non-coherent bursts in flight it takes no AW, coherent ones included. | The window of a burst is known only after decode, so the limit is applied at AW acceptance. Coherent traffic mixed with non-coherent traffic on one port loses some AW throughput. |
-| 13 | During a drain a WriteNoSnoop can still wait for one WriteBack already in the line buffer's request register and for up to four WriteBack W jobs (16 beats) in the engine. | The priority acts on the request rings only. It is counted as an effect outside the apply budget's chains, and the measured applies include it. |
+| 13 | During a drain a WriteNoSnoop can still wait for one WriteBack already in the line buffer's request register and for the W beats of up to six WriteBacks in the engine (four W jobs, 16 beats, and two lines in the W buffer while W is stalled). | The priority acts on the request rings only. It is counted as an effect outside the apply budget's chains, and the measured applies include it. |
 | 14 | The 6 cycles from a WriteNoSnoop's B to the next WriteNoSnoop of its stream were not shortened. | The B, the engine's response register, the commit flag, the row clear, the write ring, the request register and the AW register each take a cycle. Removing the row-clear cycle would put the retire arbiter on the line-ready path. |
 | 15 | The testbench's RACK monitor checks `RACK_BOUND` only for responses with no AC handshake before their RACK. | The interface gives the bound for that case only. `hb_rack_bound_checker` asserts the RTL's own bound, NUM_TRK + 4 cycles plus one per AC handshake, in every test. |
 | 16 | The pipeline model leaves out WriteNoSnoop, the admission limit and a drop that spares the other pieces of its burst, and the message model checks that drop rule for ownership errors only. | Free piece spans and longer bursts took the pipeline model past its state budget. See the protocol models document. |
