@@ -193,9 +193,10 @@ stays there.
 
 A fully written owned line does not request its WriteBack while a coherent
 piece on ``ing_lb_piece_q`` of either port has its address, unless the line
-has a close reason: a read (``rdp_lb_line_close_s0``),
-``reg_lb_close_windows_q``, low water, idle expiry or a non-coherent piece of
-the same address. A closed line goes through closing to its WriteBack.
+has a close reason: a read (``rdp_lb_line_close_s0``), low water, idle expiry
+or a non-coherent piece of the same address. A closed line goes through
+closing to its WriteBack. ``reg_lb_close_windows_q`` closes such a line only
+once no coherent piece on ``ing_lb_piece_q`` has its address.
 
 ``ace_lb_fill_valid_q`` and ``ace_lb_fill_q`` (``fill_t``) carry one R beat of
 an ownership request, already registered in the engine. The line buffer
