@@ -230,11 +230,6 @@ package hb_pkg;
     logic                  drop;
   } retire_t;
 
-  typedef struct packed {
-    logic [AXI_ID_W-1:0] id;
-    axi_resp_e           resp;
-  } bresp_t;
-
   // A retired piece as the B queue of its port sees it
   typedef struct packed {
     logic [BQ_IDX_W-1:0] bq;

@@ -8,7 +8,7 @@ module hb_tracker
 
     // ALLOCATION
     input  logic                       lb_trk_alloc_valid_s0,
-    // The window is not used here.
+    // The window and the last-piece flag are not used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  trk_alloc_t                 lb_trk_alloc_s0,
     /* verilator lint_on UNUSEDSIGNAL */
