@@ -378,11 +378,93 @@ class hb_tb_drop_flag_after_error_b_test extends hb_tb_ncorder_test;
   endtask
 endclass
 
+// NON-COHERENT ADMISSION
+// Port 0 sends non-coherent bursts of unordered IDs with a coherent burst
+// among them, while the interconnect answers WriteNoSnoop slowly. A burst is
+// in flight from its AW handshake until one cycle after its last piece
+// commits, and a piece commits at the earliest in the cycle after its B.
+// No AW of either kind may be taken while two non-coherent bursts of the
+// port are in flight.
+class hb_tb_nc_admission_limit_test extends hb_tb_ncorder_test;
+  localparam int Limit = 2;
+  localparam int Bursts = 6;
+
+  function new(hb_tb_env env);
+    super.new(env);
+  endfunction
+
+  // Last piece B of a non-coherent write
+  function longint last_piece_b(hb_tb_write write, string what);
+    longint last = -1;
+    if (piece_count(write) == 0) tb_fail($sformatf("%s has no piece", what));
+    for (int index = 0; index < piece_count(write); index++) begin
+      hb_tb_piece piece = piece_of(write, index);
+      if (piece.b_cycle < 0) tb_fail($sformatf("%s: piece %0d has no B", what, index));
+      if (piece.b_cycle > last) last = piece.b_cycle;
+    end
+    return last;
+  endfunction
+
+  virtual task body();
+    hb_tb_burst stimulus[Bursts];
+    hb_tb_write writes[Bursts];
+    bit coherent[Bursts];
+    longint last_b[Bursts];
+    bit [7:0] image[bit [31:0]];
+    int most;
+    env.watchdog_limit = 60_000;
+    env.setup();
+    env.ace.write_latency = 200;
+
+    // Non-coherent bursts with a coherent one third
+    for (int index = 0; index < Bursts; index++) begin
+      coherent[index] = (index == 2);
+      stimulus[index] = env.make_burst(0, 4'(index + 1),
+                                       (coherent[index] ? 32'h2000_0100 : 32'h4000_0120)
+                                       + 32'(256 * index), 11, 3, BURST_INCR);
+      env.send(0, stimulus[index]);
+      apply_burst(stimulus[index], image);
+    end
+    wait_port(0, 20_000);
+
+    for (int index = 0; index < Bursts; index++) begin
+      string what = $sformatf("burst %0d", index);
+      writes[index] = find_write(0, stimulus[index].addr);
+      expect_resp(writes[index], RESP_OKAY, what);
+      if (!coherent[index]) last_b[index] = last_piece_b(writes[index], what);
+    end
+
+    // Non-coherent bursts surely in flight at each AW handshake
+    most = 0;
+    for (int index = 0; index < Bursts; index++) begin
+      int in_flight = 0;
+      for (int older = 0; older < Bursts; older++) begin
+        if (coherent[older] || writes[older].aw_cycle >= writes[index].aw_cycle) continue;
+        if (last_b[older] + 2 >= writes[index].aw_cycle) in_flight++;
+      end
+      $display("burst %0d AW at cycle %0d with %0d non-coherent bursts in flight", index,
+               writes[index].aw_cycle, in_flight);
+      if (in_flight >= Limit)
+        tb_fail($sformatf("burst %0d taken at cycle %0d with %0d non-coherent bursts in flight",
+                          index, writes[index].aw_cycle, in_flight));
+      if (in_flight > most) most = in_flight;
+    end
+    $display("most non-coherent bursts in flight at an AW handshake: %0d", most);
+    if (writes[1].aw_cycle > last_b[0] + 2)
+      tb_fail("the first two non-coherent bursts were never in flight together");
+
+    env.drain_and_check();
+    compare_image(image, "non-coherent admission");
+    env.expect_no_error();
+  endtask
+endclass
+
 function automatic hb_tb_test create_ncorder_test(string name, hb_tb_env env);
   hb_tb_nc_strict_flag_multi_piece_test strict_flag;
   hb_tb_nc_piece_b_reverse_test b_reverse;
   hb_tb_nc_wns_err_piece_test err_piece;
   hb_tb_drop_flag_after_error_b_test flag_after_b;
+  hb_tb_nc_admission_limit_test admission;
   case (name)
     "nc_strict_flag_multi_piece": begin
       strict_flag = new(env);
@@ -403,6 +485,10 @@ function automatic hb_tb_test create_ncorder_test(string name, hb_tb_env env);
     "drop_flag_after_error_b": begin
       flag_after_b = new(env);
       return flag_after_b;
+    end
+    "nc_admission_limit": begin
+      admission = new(env);
+      return admission;
     end
     default: return null;
   endcase
