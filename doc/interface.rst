@@ -185,7 +185,7 @@ beat after beat AWLEN+1.
 **Commit order.** A piece commits only after all pieces of the older bursts
 of its stream have committed. The order in which the pieces of one burst
 commit is free, and bursts of different streams commit in any order. The
-bridge commits the coherent pieces of one burst in address order, so a
+bridge commits the coherent pieces of one burst in beat order, so a
 coherent piece also waits for the pieces of its burst placed before it,
 while the non-coherent pieces of one burst never wait for each other.
 

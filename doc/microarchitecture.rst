@@ -56,8 +56,9 @@ Terms
 * Ordering rule. A write is one burst. It waits for an older write of the
   same port when either of them is strict or both carry the same AXI ID.
   Writes linked by this rule form a stream. Every piece of a burst waits for
-  every piece of the older bursts of its stream, and the pieces of one burst
-  do not wait for each other.
+  every piece of the older bursts of its stream. A coherent piece also waits
+  for the pieces of its burst placed before it, while the pieces of one
+  non-coherent burst do not wait for each other.
 * Commit is the cycle in which a piece's bytes join the visible image of its
   line. A burst's B is sent once every one of its pieces has committed or
   been dropped.
@@ -121,7 +122,8 @@ Each port has its own copy of the ingress pipeline.
      - work
    * - AW
      - AW handshake. ``awready`` comes from flops and is high when the port
-       is not stopped, the decode stage will be free, a B entry is free and
+       is not stopped, the decode stage will be free, a B entry is free,
+       fewer than ``NC_BURSTS_MAX`` non-coherent bursts are counted and
        the owed-beat check passes for the AW on the bus (owed beats plus
        AWLEN+1 at most 16, or nothing owed). A port therefore takes at most
        one AW every two cycles. The handshake reserves the tail B entry.
@@ -129,8 +131,8 @@ Each port has its own copy of the ingress pipeline.
      - Window decode against the 16 active windows in parallel, end-address
        check against the same window, burst checks. The result is registered
        with the burst, and the B entry is loaded with the burst's piece
-       count. A burst to a non-coherent window waits here under the
-       admission limit (see Non-coherent writes).
+       count. A burst to a non-coherent window is counted against the
+       admission limit as it leaves (see Non-coherent writes).
    * - P
      - Piece split. One ``piece_t`` per cycle in burst order, offered to
        allocation, each carrying its burst's B entry index. Error bursts
@@ -238,15 +240,19 @@ before that commit would have no image to give.
 Write ordering tracker
 ----------------------
 
-The tracker has 32 entries. An entry holds port, ID, strict, coherent,
-line, span, the strobes received so far, data complete, poisoned, burst
-error, its burst's B entry index and a RACK-hold bit. Ordering lives in a
+The tracker has 32 entries. An entry holds port, ID, strict, line, span,
+data complete, poisoned, burst error, its burst's B entry index and a
+RACK-hold bit. The strobes received so far are kept in the line's pending
+mask. Ordering lives in a
 32 x 32 dependency matrix. At placement the new row is set to the live
 entries of the same port that carry the same ID, and to all live entries of
 the port that are strict, or to all of them when the new piece is strict.
-Entries of the piece's own burst, found by port and B entry index, are left
-out, so the pieces of one burst never wait for each other. An empty row
-marks a piece whose older bursts have all committed.
+For a non-coherent piece the entries of its own burst, found by port and B
+entry index, are left out, so the pieces of one non-coherent burst never
+wait for each other. A coherent piece keeps the pieces of its burst placed
+before it in its row. An empty row marks a piece whose older bursts have
+all committed, and for a coherent piece also the earlier pieces of its
+burst.
 
 Pieces of a port are placed in burst order, so every piece of an older burst
 is placed before any piece of a younger one. The row of a piece therefore
@@ -424,10 +430,12 @@ Drop
 
 A piece is dropped when its line's ReadUnique or MakeUnique fails, or when
 its own WriteNoSnoop fails. Every live entry of the failed line is poisoned,
-and poison spreads along the rows to everything ordered behind. Pieces of the
-same burst are not in each other's rows, so a sibling in another line is not
-poisoned by spread. A sibling that is already placed commits as usual, and
-one placed after the stream's mark is set is placed poisoned. Either way the
+and poison spreads along the rows to everything ordered behind. The pieces
+of a non-coherent burst are not in each other's rows, so a sibling in
+another line is not poisoned by spread. A sibling that is already placed
+commits as usual, and one placed after the stream's mark is set is placed
+poisoned. A coherent piece is in the row of every later piece of its burst,
+so those are dropped with it. Either way the
 burst's B entry has collected the error bit and the burst answers SLVERR.
 Dropped pieces release their entries, the line is freed, the error is logged
 and ``IRQ_STATUS.DROP`` is set.
