@@ -243,16 +243,15 @@ Write ordering tracker
 The tracker has 32 entries. An entry holds port, ID, strict, line, span,
 data complete, poisoned, burst error, its burst's B entry index and a
 RACK-hold bit. The strobes received so far are kept in the line's pending
-mask. Ordering lives in a
-32 x 32 dependency matrix. At placement the new row is set to the live
-entries of the same port that carry the same ID, and to all live entries of
-the port that are strict, or to all of them when the new piece is strict.
-For a non-coherent piece the entries of its own burst, found by port and B
-entry index, are left out, so the pieces of one non-coherent burst never
-wait for each other. A coherent piece keeps the pieces of its burst placed
-before it in its row. An empty row marks a piece whose older bursts have
-all committed, and for a coherent piece also the earlier pieces of its
-burst.
+mask. Ordering lives in a 32 x 32 dependency matrix. At placement the new
+row is set to the live entries of the same port that carry the same ID, and
+to all live entries of the port that are strict, or to all of them when the
+new piece is strict. For a non-coherent piece the entries of its own burst,
+found by port and B entry index, are left out, so the pieces of one
+non-coherent burst never wait for each other. A coherent piece keeps the
+pieces of its burst placed before it in its row. An empty row marks a piece
+whose older bursts have all committed, and for a coherent piece also the
+earlier pieces of its burst.
 
 Pieces of a port are placed in burst order, so every piece of an older burst
 is placed before any piece of a younger one. The row of a piece therefore
@@ -435,10 +434,10 @@ of a non-coherent burst are not in each other's rows, so a sibling in
 another line is not poisoned by spread. A sibling that is already placed
 commits as usual, and one placed after the stream's mark is set is placed
 poisoned. A coherent piece is in the row of every later piece of its burst,
-so those are dropped with it. Either way the
-burst's B entry has collected the error bit and the burst answers SLVERR.
-Dropped pieces release their entries, the line is freed, the error is logged
-and ``IRQ_STATUS.DROP`` is set.
+so those are dropped with it. Either way the burst's B entry has collected
+the error bit and the burst answers SLVERR. Dropped pieces release their
+entries, the line is freed, the error is logged and ``IRQ_STATUS.DROP`` is
+set.
 
 Eviction
 --------
