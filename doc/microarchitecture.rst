@@ -123,7 +123,8 @@ Each port has its own copy of the ingress pipeline.
      - work
    * - AW
      - AW handshake. ``awready`` comes from flops and is high when the port
-       is not stopped, the decode stage will be free, a B entry is free and
+       is not stopped, the decode stage will be free, a B entry is free,
+       fewer than ``NC_BURSTS_MAX`` non-coherent bursts are counted and
        the owed-beat check passes for the AW on the bus (owed beats plus
        AWLEN+1 at most 16, or nothing owed). A port therefore takes at most
        one AW every two cycles. The handshake reserves the tail B entry.
@@ -240,9 +241,10 @@ before that commit would have no image to give.
 Write ordering tracker
 ----------------------
 
-The tracker has 32 entries. An entry holds port, ID, strict, coherent,
-line, span, the strobes received so far, data complete, poisoned, burst
-error, its burst's B entry index and a RACK-hold bit. Ordering lives in a
+The tracker has 32 entries. An entry holds port, ID, strict, line, span,
+data complete, poisoned, burst error, its burst's B entry index and a
+RACK-hold bit. The strobes received so far are kept in the line's pending
+mask. Ordering lives in a
 32 x 32 dependency matrix. At placement the new row is set to the live
 entries of the same port that carry the same ID, and to all live entries of
 the port that are strict, or to all of them when the new piece is strict.
