@@ -455,7 +455,7 @@ the covering column.
        the hold-back mask as registered and set only by overlapping pieces,
        while the RTL forms it in the same cycle from the offered pieces. It
        left coherent pieces of one burst unordered and defined RACK's ready
-       pieces without them, while the RTL commits them in address order. It
+       pieces without them, while the RTL commits them in burst order. It
        had a waiting WriteNoSnoop go ahead of every WriteBack not yet
        issued, while one chosen WriteBack and up to four WriteBack W jobs go
        first. It named a B output register that does not exist.
