@@ -457,8 +457,8 @@ the covering column.
        left coherent pieces of one burst unordered and defined RACK's ready
        pieces without them, while the RTL commits them in burst order. It
        had a waiting WriteNoSnoop go ahead of every WriteBack not yet
-       issued, while one chosen WriteBack and up to four WriteBack W jobs go
-       first. It named a B output register that does not exist.
+       issued, while one chosen WriteBack and the W beats of the WriteBacks
+       already issued go first. It named a B output register that does not exist.
      - minor (specification)
      - The specification states what the RTL does in each case.
      - reading of ``doc/interface.rst`` against the RTL, with the existing

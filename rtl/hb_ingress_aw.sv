@@ -165,8 +165,8 @@ module hb_ingress_aw
   // AWLEN of a waiting AW is held by the device, so the ready flop can test it one cycle
   // ahead. An AW not yet seen is accepted only when no beat is owed. The ready flop sees the
   // B entry and admission counts of the next cycle, and decode is empty in that cycle.
-  assign accept_beats_s0 = aw_accept_s0 ? ({1'b0, dev_awlen} + 9'd1) : '0;
-  assign next_beats_s0 = {1'b0, dev_awlen} + 9'd1;
+  assign accept_beats_s0 = aw_accept_s0 ? (BEATS_W'(dev_awlen) + BEATS_W'(1)) : '0;
+  assign next_beats_s0 = BEATS_W'(dev_awlen) + BEATS_W'(1);
   assign owed_d = aw_port_owed_q + $signed(
       {1'b0, accept_beats_s0}
   ) - $signed(

@@ -118,7 +118,7 @@ module hb_ingress_piece
         gen_run_q   <= 1'b1;
         gen_burst_q <= aw_pg_burst_s0;
         gen_addr_q  <= aw_pg_burst_s0.addr;
-        gen_left_q  <= {1'b0, aw_pg_burst_s0.len} + 9'd1;
+        gen_left_q  <= BEATS_W'(aw_pg_burst_s0.len) + BEATS_W'(1);
       end else if (gen_emit_s0) begin
         gen_run_q  <= !gen_piece_s0.last;
         gen_addr_q <= gen_next_addr_s0;
