@@ -33,6 +33,14 @@ package hb_tb_pkg;
 `endif
   localparam int TB_PAGE_BITS = 12;
 
+  // WRITE TRACKERS AND B ENTRIES
+`ifdef HB_NUM_TRK
+  localparam int TB_TRACKERS = `HB_NUM_TRK;  // reduced builds set it, as for the RTL
+`else
+  localparam int TB_TRACKERS = 32;
+`endif
+  localparam int TB_B_ENTRIES = TB_TRACKERS + 8;  // per port
+
   // REGISTER MAP
   localparam bit [11:0] REG_ID = 12'h000;
   localparam bit [11:0] REG_CTRL = 12'h004;

@@ -282,11 +282,7 @@ endclass
 // Counts the reserved B entries of one port as AW handshakes minus B
 // handshakes, and checks AWREADY and the B order against that count.
 class hb_tb_b_entry_monitor;
-`ifdef HB_NUM_TRK
-  localparam int Entries = `HB_NUM_TRK + 8;
-`else
-  localparam int Entries = 40;
-`endif
+  localparam int Entries = TB_B_ENTRIES;
 
   int                         port;
   virtual hb_tb_dev_if        vif;

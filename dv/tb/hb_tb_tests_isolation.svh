@@ -155,12 +155,7 @@ class hb_tb_bready_low_test extends hb_tb_system_random_test;
   localparam int CpuAccessBound = 1000;
   localparam int ReadBound = 1000;
   localparam int AwRefusalBound = 1000;
-  // B entries per port: the write trackers plus 8
-`ifdef HB_NUM_TRK
-  localparam int BEntries = `HB_NUM_TRK + 8;
-`else
-  localparam int BEntries = 40;
-`endif
+  localparam int BEntries = TB_B_ENTRIES;
   localparam bit [31:0] ResetCpuArea = 32'h0400;
   localparam bit [31:0] StreamArea = 32'h4000;
 

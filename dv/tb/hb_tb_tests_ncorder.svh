@@ -281,7 +281,7 @@ endclass
 // data burst fails its ownership request in the first round and its
 // WriteNoSnoop in the second.
 class hb_tb_drop_flag_after_error_b_test extends hb_tb_ncorder_test;
-  localparam int Entries = int'(hb_pkg::BQ_DEPTH);
+  localparam int Entries = TB_B_ENTRIES;
 
   function new(hb_tb_env env);
     super.new(env);
