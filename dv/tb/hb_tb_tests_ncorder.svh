@@ -8,12 +8,15 @@ class hb_tb_ncorder_test extends hb_tb_directed_test;
   // First beat address of a piece of a burst
   function bit [31:0] piece_addr(hb_tb_burst item, int index);
     int piece = 0;
+    if (index == 0) return item.addr;
     for (int beat = 1; beat <= int'(item.len); beat++) begin
       bit [31:0] addr = beat_address(item.addr, item.len, item.size, item.burst, beat);
       bit [31:0] prev = beat_address(item.addr, item.len, item.size, item.burst, beat - 1);
-      if (line_of(addr) != line_of(prev)) piece++;
+      if (line_of(addr) == line_of(prev)) continue;
+      piece++;
       if (piece == index) return addr;
     end
+    tb_fail($sformatf("burst at %08h has no piece %0d", item.addr, index));
     return item.addr;
   endfunction
 
@@ -278,8 +281,9 @@ endclass
 // data burst that fails, and relaxed bursts of other IDs behind it. The
 // strict flag can only be taken once the data burst's error B frees an
 // entry, and it must still be dropped until software clears the mark. The
-// data burst fails its ownership request in the first round and its
-// WriteNoSnoop in the second.
+// flag's ID is used by no other burst, so only the mark of the data burst's
+// ID on a strict write can drop it. The data burst fails its ownership
+// request in the first round and its WriteNoSnoop in the second.
 class hb_tb_drop_flag_after_error_b_test extends hb_tb_ncorder_test;
   localparam int Entries = TB_B_ENTRIES;
 
@@ -319,7 +323,7 @@ class hb_tb_drop_flag_after_error_b_test extends hb_tb_ncorder_test;
     for (int index = 0; index < Entries - 1; index++)
       env.send(0, env.make_burst(0, 4'(2 + index % 14), fill_base + 32'(8 * index), 0, 3,
                                  BURST_INCR));
-    env.send(0, env.make_burst(0, 4'h1, flag_addr, 0, 3, BURST_INCR));
+    env.send(0, env.make_burst(0, 4'h0, flag_addr, 0, 3, BURST_INCR));
     wait_reserved(Entries, 5_000);
     data_write = find_write(0, data_addr);
     env.cycles(400);
