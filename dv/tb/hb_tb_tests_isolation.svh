@@ -401,6 +401,7 @@ class hb_tb_bready_low_test extends hb_tb_system_random_test;
     check_b_order(what);
     drain_all();
     if (rack_mon.violations != 0 && rack_reported == 0) defer_fail(rack_mon.first_violation);
+    if (rack_mon.checked == 0) defer_fail("no ownership request was checked against the RACK bound");
     if (rack_mon.waiting() != 0)
       tb_fail($sformatf("%0d reads without RACK at the end", rack_mon.waiting()));
     cpu_sb.check_final(env.ace);
@@ -689,12 +690,21 @@ class hb_tb_full_line_waiting_write_read_test extends hb_tb_isolation_apply_test
   // B), the read (20 cycles and 8 beats) and P's ownership (40 cycles and
   // 4 beats). About 160 cycles, and the bound allows two and a half times.
   localparam int CaseBound = 400;
+  // The read must find L before F can commit, so L may not be owned until
+  // the read has had time to reach the line buffer after its AR.
+  localparam int LookupCycles = 8;
   localparam bit [31:0] LineBase = 32'h2000_3000;
 
   bit apply_ended;
 
   function new(hb_tb_env env);
     super.new(env);
+  endfunction
+
+  function bit owned_by(bit [25:0] line, longint cycle);
+    if (!env.ace.hold_start.exists(line)) return 0;
+    foreach (env.ace.hold_start[line][index]) if (env.ace.hold_start[line][index] <= cycle) return 1;
+    return 0;
   endfunction
 
   task one_case(int number, bit with_apply);
@@ -728,8 +738,8 @@ class hb_tb_full_line_waiting_write_read_test extends hb_tb_isolation_apply_test
       waited++;
       if (waited > 200) tb_fail($sformatf("%s: port 1 did not take the read's AR", what));
     end
-    if (full_write.responded)
-      $display("%s: F answered before the read's AR, the case did not form", what);
+    if (owned_by(line_of(addr), read.ar_cycle + longint'(LookupCycles)))
+      tb_fail($sformatf("%s: the case did not form, L owned before the read could close it", what));
 
     apply_ended = 0;
     if (with_apply) begin
