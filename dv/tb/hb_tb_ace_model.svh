@@ -591,7 +591,7 @@ class hb_tb_ace_model;
       end
     end
     if (txn.op == ACE_WRITE_BACK) keep_write_back_data(txn);
-    if (txn.op == ACE_WRITE_NO_SNOOP && sb != null) sb.wns_data(txn);
+    if (txn.op == ACE_WRITE_NO_SNOOP) sb.wns_data(txn);
     txn.data_done   = 1;
     txn.ready_cycle = sys.cycle + longint'(write_latency);
   endfunction
@@ -759,8 +759,7 @@ class hb_tb_ace_model;
           break;
         end
       end
-      if (txn.op == ACE_WRITE_NO_SNOOP && sb != null) sb.wns_b(txn, sys.cycle);
-      else if (txn.op == ACE_WRITE_NO_SNOOP && txn.err) model.line_error(txn.line, 0, sys.cycle);
+      if (txn.op == ACE_WRITE_NO_SNOOP) sb.wns_b(txn, sys.cycle);
       if (wns_release.size() != 0 && wns_release[$] == txn) void'(wns_release.pop_back());
       if (txn.op == ACE_WRITE_BACK || txn.op == ACE_EVICT) begin
         wb_b_cycle[txn.line] = sys.cycle;

@@ -80,7 +80,6 @@ class hb_tb_dev_agent;
   hb_tb_write                 awaiting    [$];
   longint                     w_bytes;
   longint                     aw_count;
-  longint                     b_count;
 
   // READ DRIVER STATE
   hb_tb_read                  ar_queue    [$];
@@ -227,10 +226,7 @@ class hb_tb_dev_agent;
       end
     end
 
-    if (b_fire) begin
-      b_count++;
-      sb.b_seen(port, vif.bid, vif.bresp, sys.cycle);
-    end
+    if (b_fire) sb.b_seen(port, vif.bid, vif.bresp, sys.cycle);
     sample_read();
   endfunction
 

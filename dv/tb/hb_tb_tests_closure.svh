@@ -293,7 +293,6 @@ class hb_tb_b_entry_monitor;
   longint                     last_aw_cycle;
   longint                     last_b_cycle;
   int                         stall_cycles;  // AWVALID without AWREADY, current run
-  longint                     full_cycles;
   string                      errors       [$];
 
   function new(int port, virtual hb_tb_dev_if vif, virtual hb_tb_sys_if sys);
@@ -320,11 +319,8 @@ class hb_tb_b_entry_monitor;
         continue;
       end
 
-      if (reserved() == Entries) begin
-        full_cycles++;
-        if (vif.awready !== 1'b0)
-          note($sformatf("AWREADY high with all %0d B entries reserved", Entries));
-      end
+      if (reserved() == Entries && vif.awready !== 1'b0)
+        note($sformatf("AWREADY high with all %0d B entries reserved", Entries));
       if (vif.awvalid === 1'b1 && vif.awready !== 1'b1) stall_cycles++;
       else stall_cycles = 0;
 
