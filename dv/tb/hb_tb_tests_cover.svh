@@ -51,7 +51,7 @@ class hb_tb_b_queue_full_test extends hb_tb_b_entry_test;
     kind = (round + port) % 3;
     err_index = Entries - 1 - int'(rng.range(0, 7));
 
-    // Error burst of the neighbour's ID or a fresh one
+    // Error burst with the ID of the burst before it or the ID of its place
     err_id = rng.chance(50) ? first_id + 4'(err_index - 1) : first_id + 4'(err_index);
     err_len = 8'(rng.range(0, 3));
     err_burst = BURST_INCR;
