@@ -1211,7 +1211,7 @@ flag per property and asserts that it stays low.
        after a snoop and its WriteBack
    * - ``hb_ingress_trk``
      - no B without an accepted AW, no AW left without a B once the port and
-       its tracker entries are idle, B class in AW order per ID, pieces of a
+       its tracker entries are idle, B class in AW order per port, pieces of a
        burst carry the window, coherent and strict bits of the table active
        at its AW handshake, a W beat reaches the line buffer at most once,
        and a full-width beat of a good burst has reached it once the port
@@ -1271,14 +1271,16 @@ Device inputs follow AXI, including the 4 KB rule for INCR bursts. One AW
 on port 0 is chosen freely and followed to its B and its pieces. One W beat
 on port 0 is chosen by its index and marked by a data value that no other
 beat shares in any byte, which is sound because the ingress never branches
-on data. The expected B class (good, DECERR or SLVERR) comes from a decode
-written in the harness from the interface specification.
+on data. The expected B class (good, DECERR or SLVERR) comes from the
+decode in the checker package (``hb_checker_pkg``), which is written from the
+interface specification and also serves the simulation checkers.
 
 The cover task of the ingress harness shows that the bounded checks are
 exercised within depth 16. It reaches the B of a watched DECERR burst and
 the first piece of a watched burst at step 9, and the B of a watched good
 burst and a watched beat delivered once by a port idle for two cycles at
-step 14. The violation flags are registered, so each check acts one step
+step 14, and the B of a watched burst of two or more pieces at step 15.
+The violation flags are registered, so each check acts one step
 later. These covers have no assertion in simulation, because the watched
 burst and beat exist only in the harness.
 

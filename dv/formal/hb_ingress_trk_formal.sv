@@ -1,6 +1,7 @@
 // Formal harness of write responses and data beats across the ingress and the tracker.
 module hb_ingress_trk_formal
   import hb_pkg::*;
+  import hb_checker_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -33,19 +34,6 @@ module hb_ingress_trk_formal
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned BEAT_W = 16;
   localparam int unsigned HALF_BYTES = AXI_STRB_W;
-
-  typedef enum logic [1:0] {
-    CLASS_GOOD   = 2'd0,  // pieces, then OKAY or SLVERR
-    CLASS_DECERR = 2'd1,
-    CLASS_SLVERR = 2'd2
-  } class_e;
-
-  typedef struct packed {
-    logic                 hit;
-    logic [WIN_IDX_W-1:0] window;
-    logic                 coherent;
-    logic                 strict;
-  } decode_t;
 
   // DUT OUTPUTS
   logic [NUM_PORTS-1:0] dev_awready;
@@ -112,7 +100,7 @@ module hb_ingress_trk_formal
   logic watch_pieces_done_q;
   logic [AXI_ID_W-1:0] watch_id_q;
   class_e watch_class_q;
-  decode_t watch_dec_q;
+  burst_view_t watch_dec_q;
   logic [COUNT_W-1:0] watch_b_ahead_q;
   logic [COUNT_W-1:0] watch_pieces_ahead_q;
   logic [NUM_TRK-1:0] watch_trk_q;  // tracker entries holding a piece of the watched burst
@@ -143,7 +131,7 @@ module hb_ingress_trk_formal
   logic [NUM_PORTS-1:0] piece_fire_s0;
   logic [NUM_PORTS-1:0] word_fire_s0;
   class_e [NUM_PORTS-1:0] aw_class_s0;
-  decode_t [NUM_PORTS-1:0] aw_dec_s0;
+  burst_view_t [NUM_PORTS-1:0] aw_dec_s0;
   logic [NUM_PORTS-1:0] affected_s0;
   logic config_change_s0;
   logic watch_aw_s0;
@@ -263,37 +251,18 @@ module hb_ingress_trk_formal
   assign lb_trk_alloc_s0.piece = ing_lb_piece_q[piece_fire_s0[1]];
 
   // INDEPENDENT DECODE
-  function automatic decode_t decode(input window_table_t windows, input logic [ADDR_W-1:0] addr,
-                                     input int unsigned port);
-    decode_t result;
-    result = '0;
-    for (int unsigned i = 0; i < NUM_WINDOWS; i++) begin
-      if (windows[i].enable && windows[i].port_mask[port]
-          && (addr[ADDR_W-1-:PAGE_W] >= windows[i].base)
-          && (addr[ADDR_W-1-:PAGE_W] <= windows[i].limit)) begin
-        result.hit      = 1'b1;
-        result.window   = WIN_IDX_W'(i);
-        result.coherent = windows[i].coherent;
-        result.strict   = windows[i].strict;
-      end
-    end
-    return result;
-  endfunction
-
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      aw_dec_s0[p] = decode(reg_all_windows_q, dev_awaddr[p], p);
-      if (!(dev_awburst[p] == BURST_INCR || dev_awburst[p] == BURST_WRAP) || (dev_awsize[p] > 3'd3)
-          || !reg_all_port_enable_q[p]) begin
-        aw_class_s0[p] = CLASS_SLVERR;
-      end else if ((dev_awburst[p] == BURST_WRAP) && (!(dev_awlen[p] inside {8'd1, 8'd3, 8'd7, 8'd15})
-          || ((dev_awaddr[p][2:0] & ~(3'b111 << dev_awsize[p])) != '0))) begin
-        aw_class_s0[p] = CLASS_SLVERR;
-      end else if (!aw_dec_s0[p].hit) begin
-        aw_class_s0[p] = CLASS_DECERR;
-      end else begin
-        aw_class_s0[p] = CLASS_GOOD;
-      end
+      aw_class_s0[p] = classify(
+        reg_all_windows_q,
+        reg_all_port_enable_q[p],
+        dev_awaddr[p],
+        dev_awlen[p],
+        dev_awsize[p],
+        dev_awburst[p],
+        p,
+        aw_dec_s0[p]
+      );
     end
   end
 
