@@ -1036,8 +1036,11 @@ there is a testbench fault. The main unit invariants are:
   burst leaving decode while ``NC_BURSTS_MAX`` are counted
 * bursts: a device B only once its burst has had as many pieces placed as
   the AW makes (none for an error burst) and all of them have retired, with
-  no piece beyond that count and the last one marked last. The checker
-  counts the pieces from the AW and the active window table alone.
+  no piece beyond that count and the last one marked last, no AW taken
+  while ``NC_BURSTS_MAX`` non-coherent bursts are in flight, and a
+  WriteNoSnoop only once every piece of the older bursts of its stream has
+  retired. The checker counts the pieces and the non-coherent bursts from
+  the AW and the active window table alone.
 * tracker: no dependency cycle, a retire only with an empty row and
   complete data, a poisoned entry never commits, the spans retired by the
   two ports in one cycle disjoint, allocation only of free entries

@@ -1,7 +1,6 @@
 // Burst-level write order and device B rules between the ingress and the tracker.
 module hb_burst_order_checker
   import hb_pkg::*;
-  import hb_ingress_pkg::*;
   import hb_checker_pkg::*;
 (
     input logic clk,
@@ -20,26 +19,34 @@ module hb_burst_order_checker
     input logic [NUM_PORTS-1:0] reg_all_port_enable_q,
     input logic lb_trk_alloc_valid_s0,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the port, entry, stream, B entry and last flag of a placement and the entry of a retire are used.
+    // Only the port, entry, line, stream, kind, B entry and last flag of a placement and the entry of a
+    // retire are used.
     input trk_alloc_t lb_trk_alloc_s0,
     input logic [NUM_PORTS-1:0] trk_lb_retire_valid_s0,
     input retire_t [NUM_PORTS-1:0] trk_lb_retire_s0,
     input logic [NUM_PORTS-1:0] trk_ing_retire_valid_s0,
     input piece_retire_t [NUM_PORTS-1:0] trk_ing_retire_s0,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic lb_ace_wr_valid_s0,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wr_req_t lb_ace_wr_q,  // line and operation only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic ace_lb_wr_ready_s0,
     input logic [NUM_PORTS-1:0] reg_ing_quiesce_q,
-    input logic [NUM_PORTS-1:0] aw_dec_full_q,  // a burst held in decode
-    input logic [NUM_PORTS-1:0][NC_CNT_W-1:0] aw_nc_count_q  // non-coherent bursts admitted
+    input logic [NUM_PORTS-1:0] aw_dec_full_q  // a burst held in decode
 );
 
   localparam int unsigned COUNT_W = BQ_IDX_W + 2;
   localparam int unsigned OWED_W = 12;  // signed, W beats ahead of their AW count below zero
+  localparam int unsigned NC_COUNT_W = $clog2(BQ_DEPTH + 1);
 
   typedef struct packed {
     logic                  live;
     logic [PORT_IDX_W-1:0] port;
     logic [AXI_ID_W-1:0]   id;
     logic                  strict;
+    logic                  coherent;
+    logic [LINE_IDX_W-1:0] line;
     logic [BQ_IDX_W-1:0]   bq;
   } piece_shadow_t;
 
@@ -76,6 +83,17 @@ module hb_burst_order_checker
   logic alloc_in_count_s0;
   logic alloc_last_ok_s0;
 
+  // NON-COHERENT BURSTS IN FLIGHT
+  // A burst is in flight from its AW handshake until one cycle after its last piece retires.
+  logic [NUM_PORTS-1:0][BQ_DEPTH-1:0] nc_live_q;
+  logic [NUM_PORTS-1:0][BQ_DEPTH-1:0] entry_complete_s0;
+  logic [NUM_PORTS-1:0] aw_nc_s0;  // the AW on the bus decodes to a non-coherent window
+  logic [NUM_PORTS-1:0][NC_COUNT_W-1:0] nc_in_flight_s0;
+
+  // WRITENOSNOOP ISSUE
+  logic wns_take_s0;
+  logic wns_older_live_s0;  // a piece of an older burst of its stream is live
+
   // Ring distance of a B entry from the oldest reserved one of its port
   function automatic logic [COUNT_W-1:0] age(input logic [BQ_IDX_W-1:0] bq,
                                              input logic [BQ_IDX_W-1:0] head);
@@ -107,12 +125,13 @@ module hb_burst_order_checker
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       logic        [COUNT_W-1:0] tail;
       /* verilator lint_off UNUSEDSIGNAL */
-      burst_view_t               view;  // only the class is needed here
+      burst_view_t               view;  // only the coherent bit is needed here
       /* verilator lint_on UNUSEDSIGNAL */
       tail = COUNT_W'(bq_head_q[p]) + reserved_q[p];
       if (tail >= COUNT_W'(BQ_DEPTH)) tail = tail - COUNT_W'(BQ_DEPTH);
       bq_tail_s0[p]   = BQ_IDX_W'(tail);
       aw_pieces_s0[p] = '0;
+      aw_nc_s0[p]     = 1'b0;
       if (classify(
               reg_all_windows_q,
               reg_all_port_enable_q[p],
@@ -124,10 +143,17 @@ module hb_burst_order_checker
               view
           ) == CLASS_GOOD) begin
         aw_pieces_s0[p] = piece_count(dev_awaddr[p], dev_awlen[p], dev_awsize[p], dev_awburst[p]);
+        aw_nc_s0[p]     = !view.coherent;
       end
       retire_bq_s0[p] = piece_q[trk_lb_retire_s0[p].trk].bq;
       head_complete_s0[p] = (placed_q[p][bq_head_q[p]] == expected_q[p][bq_head_q[p]])
           && (retired_q[p][bq_head_q[p]] == placed_q[p][bq_head_q[p]]);
+      nc_in_flight_s0[p] = '0;
+      for (int unsigned k = 0; k < BQ_DEPTH; k++) begin
+        entry_complete_s0[p][k] = (placed_q[p][k] == expected_q[p][k])
+            && (retired_q[p][k] == placed_q[p][k]);
+        nc_in_flight_s0[p] = nc_in_flight_s0[p] + NC_COUNT_W'(nc_live_q[p][k]);
+      end
     end
     alloc_in_count_s0 = placed_q[lb_trk_alloc_s0.port][lb_trk_alloc_s0.piece.bq] <
         expected_q[lb_trk_alloc_s0.port][lb_trk_alloc_s0.piece.bq];
@@ -155,6 +181,18 @@ module hb_burst_order_checker
           placed_q[p][bq_tail_s0[p]]   <= '0;
           retired_q[p][bq_tail_s0[p]]  <= '0;
         end
+      end
+    end
+  end
+
+  // The flag clears at the end of the first cycle that shows the burst complete.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nc_live_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        nc_live_q[p] <= nc_live_q[p] & ~entry_complete_s0[p];
+        if (aw_fire_s0[p]) nc_live_q[p][bq_tail_s0[p]] <= aw_nc_s0[p];
       end
     end
   end
@@ -199,6 +237,8 @@ module hb_burst_order_checker
             port: lb_trk_alloc_s0.port,
             id: lb_trk_alloc_s0.piece.id,
             strict: lb_trk_alloc_s0.piece.strict,
+            coherent: lb_trk_alloc_s0.piece.coherent,
+            line: lb_trk_alloc_s0.line,
             bq: lb_trk_alloc_s0.piece.bq
         };
       end
@@ -233,6 +273,29 @@ module hb_burst_order_checker
         reserved_q[lb_trk_alloc_s0.port];
   end
 
+  // A non-coherent line holds exactly one piece, the one its WriteNoSnoop writes.
+  assign wns_take_s0 = lb_ace_wr_valid_s0 && ace_lb_wr_ready_s0
+      && (lb_ace_wr_q.op == WR_WRITE_NO_SNOOP);
+
+  always_comb begin
+    wns_older_live_s0 = 1'b0;
+    for (int unsigned i = 0; i < NUM_TRK; i++) begin
+      if (piece_q[i].live && !piece_q[i].coherent && (piece_q[i].line == lb_ace_wr_q.line)) begin
+        for (int unsigned j = 0; j < NUM_TRK; j++) begin
+          if (piece_q[j].live && (piece_q[j].port == piece_q[i].port)
+              && (piece_q[j].strict || piece_q[i].strict || (piece_q[j].id == piece_q[i].id))
+              && (age(
+                  piece_q[j].bq, bq_head_q[piece_q[j].port]
+              ) < age(
+                  piece_q[i].bq, bq_head_q[piece_q[i].port]
+              ))) begin
+            wns_older_live_s0 = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // B ENTRY COUNT
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     reserved_bound_a :
@@ -251,8 +314,13 @@ module hb_burst_order_checker
     awready_reason_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         !dev_awready[p] |-> (!out_of_reset_q || reg_ing_quiesce_q[p] || aw_dec_full_q[p]
-                             || (aw_nc_count_q[p] >= NC_CNT_W'(NC_BURSTS_MAX))
+                             || (nc_in_flight_s0[p] >= NC_COUNT_W'(NC_BURSTS_MAX))
                              || (reserved_q[p] == COUNT_W'(BQ_DEPTH)) || owed_block_s0[p]));
+
+    // A port with NC_BURSTS_MAX non-coherent bursts in flight takes no AW of either kind.
+    nc_admission_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        aw_fire_s0[p] |-> (nc_in_flight_s0[p] < NC_COUNT_W'(NC_BURSTS_MAX)));
 
     // A device B answers a burst whose pieces, as many as its AW makes, have all been placed
     // and retired. An error burst has none.
@@ -294,6 +362,10 @@ module hb_burst_order_checker
   alloc_last_piece_a :
   assert property (@(posedge clk) disable iff (!rst_n) lb_trk_alloc_valid_s0 |-> alloc_last_ok_s0);
 
+  // A WriteNoSnoop leaves only once every piece of the older bursts of its stream has retired.
+  wns_after_older_bursts_a :
+  assert property (@(posedge clk) disable iff (!rst_n) wns_take_s0 |-> !wns_older_live_s0);
+
 endmodule
 
 bind hb_iocb hb_burst_order_checker u_hb_burst_order_checker (
@@ -317,12 +389,12 @@ bind hb_iocb hb_burst_order_checker u_hb_burst_order_checker (
     .trk_lb_retire_s0(trk_lb_retire_s0),
     .trk_ing_retire_valid_s0(trk_ing_retire_valid_s0),
     .trk_ing_retire_s0(trk_ing_retire_s0),
+    .lb_ace_wr_valid_s0(lb_ace_wr_valid_s0),
+    .lb_ace_wr_q(lb_ace_wr_q),
+    .ace_lb_wr_ready_s0(ace_lb_wr_ready_s0),
     .reg_ing_quiesce_q(reg_ing_quiesce_q),
     .aw_dec_full_q({
       u_ingress.g_port[1].u_port.u_aw.aw_port_dec_full_q,
       u_ingress.g_port[0].u_port.u_aw.aw_port_dec_full_q
-    }),
-    .aw_nc_count_q({
-      u_ingress.g_port[1].u_port.u_aw.nc_count_q, u_ingress.g_port[0].u_port.u_aw.nc_count_q
     })
 );

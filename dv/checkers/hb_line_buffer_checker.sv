@@ -252,7 +252,8 @@ module hb_line_buffer_checker
 
   // WRITENOSNOOP ORDER
   // The line buffer sees stream order only through the ready status, which
-  // stays set from the cycle every older piece has committed to the B.
+  // stays set from the cycle every older piece has committed until the
+  // WriteNoSnoop's B. The burst order checker tests the order itself.
   wns_issued_when_ready_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       (lb_ace_wr_valid_s0 && ace_lb_wr_ready_s0 && (lb_ace_wr_q.op == WR_WRITE_NO_SNOOP))
