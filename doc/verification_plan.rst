@@ -1057,8 +1057,11 @@ there is a testbench fault. The main unit invariants are:
   burst leaving decode while ``NC_BURSTS_MAX`` are counted
 * bursts: a device B only once its burst has had as many pieces placed as
   the AW makes (none for an error burst) and all of them have retired, with
-  no piece beyond that count and the last one marked last. The checker
-  counts the pieces from the AW and the active window table alone.
+  no piece beyond that count and the last one marked last, no AW taken
+  while ``NC_BURSTS_MAX`` non-coherent bursts are in flight, and a
+  WriteNoSnoop only once every piece of the older bursts of its stream has
+  retired. The checker counts the pieces and the non-coherent bursts from
+  the AW and the active window table alone.
 * tracker: no dependency cycle, a retire only with an empty row and
   complete data, a poisoned entry never commits, the spans retired by the
   two ports in one cycle disjoint, allocation only of free entries
@@ -1298,14 +1301,16 @@ Device inputs follow AXI, including the 4 KB rule for INCR bursts. One AW
 on port 0 is chosen freely and followed to its B and its pieces. One W beat
 on port 0 is chosen by its index and marked by a data value that no other
 beat shares in any byte, which is sound because the ingress never branches
-on data. The expected B class (good, DECERR or SLVERR) comes from a decode
-written in the harness from the interface specification.
+on data. The expected B class (good, DECERR or SLVERR) comes from the
+decode in the checker package (``hb_checker_pkg``), which is written from the
+interface specification and also serves the simulation checkers.
 
 The cover task of the ingress harness shows that the bounded checks are
 exercised within depth 16. It reaches the B of a watched DECERR burst and
 the first piece of a watched burst at step 9, and the B of a watched good
 burst and a watched beat delivered once by a port idle for two cycles at
-step 14. The violation flags are registered, so each check acts one step
+step 14, and the B of a watched burst of two or more pieces at step 15.
+The violation flags are registered, so each check acts one step
 later. These covers have no assertion in simulation, because the watched
 burst and beat exist only in the harness.
 
