@@ -54,18 +54,42 @@ elab:
 # TESTS
 test: test-build test-run
 
+# TB_SIZE=reduced builds the top-level testbench at the layout's reduced
+# sizes in its own folder and runs the top-level lines of the regression
+# list on it. A test that needs more lines, trackers or windows than that
+# build has prints TEST SKIPPED with its reason.
+TB_SIZE ?= full
+ifeq ($(TB_SIZE),reduced)
+TB_DIR := $(BUILD)/tb_reduced
+TB_LOGS := $(TB_DIR)/logs
+TB_DEFINES := $(addprefix -D,$(REDUCED_DEFINES))
+else
+TB_DIR := $(BUILD)/tb
+TB_LOGS := $(BUILD)/logs
+TB_DEFINES :=
+endif
+
 test-build:
-	mkdir -p $(BUILD)/tb $(BUILD)/unit_tracker $(BUILD)/unit_line_buffer
-	$(VERILATOR) $(VFLAGS_TB) -f dv/tb/hb_tb.f --top-module tb_top -Mdir $(BUILD)/tb -o tb_top > $(BUILD)/tb/build.log 2>&1 || (tail -50 $(BUILD)/tb/build.log; exit 1)
+	mkdir -p $(TB_DIR)
+	$(VERILATOR) $(VFLAGS_TB) $(TB_DEFINES) -f dv/tb/hb_tb.f --top-module tb_top -Mdir $(TB_DIR) -o tb_top > $(TB_DIR)/build.log 2>&1 || (tail -50 $(TB_DIR)/build.log; exit 1)
+ifneq ($(TB_SIZE),reduced)
+	mkdir -p $(BUILD)/unit_tracker $(BUILD)/unit_line_buffer
 	$(VERILATOR) $(VFLAGS_TB) -f dv/unit/tracker/tb_tracker.f --top-module tb_tracker -Mdir $(BUILD)/unit_tracker -o tb_tracker > $(BUILD)/unit_tracker/build.log 2>&1 || (tail -50 $(BUILD)/unit_tracker/build.log; exit 1)
 	$(VERILATOR) $(VFLAGS_TB) -f dv/unit/line_buffer/tb_line_buffer.f --top-module tb_line_buffer -Mdir $(BUILD)/unit_line_buffer -o tb_line_buffer > $(BUILD)/unit_line_buffer/build.log 2>&1 || (tail -50 $(BUILD)/unit_line_buffer/build.log; exit 1)
+endif
 
+ifeq ($(TB_SIZE),reduced)
+test-run:
+	awk '!/^[[:space:]]*#/ && (NF == 2 || $$1 == "tb")' dv/tests/cases/regression.list > $(TB_DIR)/regression.list
+	TB_DIR=$(TB_DIR) LOGS=$(TB_LOGS) scripts/run_tests.sh $(TB_DIR)/regression.list dv/tests/cases/known_failures.list
+else
 test-run:
 	scripts/run_tests.sh dv/tests/cases/regression.list dv/tests/cases/known_failures.list
+endif
 
 # SOAK (outside CI, after make test-build)
 # The system test and the apply bound test on ranges of seeds. TEST_JOBS
-# sets how many run at once.
+# sets how many run at once, and TB_SIZE selects the build as for the tests.
 SOAK_TEST ?= system_random
 SOAK_FIRST ?= 1
 SOAK_LAST ?= 200
@@ -76,7 +100,7 @@ soak:
 	mkdir -p $(BUILD)
 	seq $(SOAK_FIRST) $(SOAK_LAST) | sed 's/^/$(SOAK_TEST) /' > $(BUILD)/soak.list
 	seq $(SOAK_APPLY_FIRST) $(SOAK_APPLY_LAST) | sed 's/^/$(SOAK_APPLY_TEST) /' >> $(BUILD)/soak.list
-	scripts/run_tests.sh $(BUILD)/soak.list
+	TB_DIR=$(TB_DIR) LOGS=$(TB_LOGS) scripts/run_tests.sh $(BUILD)/soak.list
 
 # COVERAGE
 coverage:

@@ -137,6 +137,18 @@ package hb_tb_pkg;
     end
   endfunction
 
+  // A test that cannot apply to the sizes of its build calls this at the
+  // top of its body and returns when it gives 1. The run is reported as a
+  // skip, never as a pass.
+  function automatic bit tb_skip(bit condition, string reason);
+    if (condition && !tb_finished) begin
+      tb_finished = 1;
+      $display("TEST SKIPPED %s seed=%0d: %s", tb_test_name, tb_seed, reason);
+      $finish;
+    end
+    return condition;
+  endfunction
+
   // Initial memory contents are a hash of the address, so a misplaced fill or
   // a stale WriteBack shows up as a wrong byte.
   function automatic bit [7:0] init_byte(bit [31:0] addr);
