@@ -161,7 +161,9 @@ class hb_tb_cpu_scoreboard;
 
   // TAG LOOKUP
   // A cell is learnt when the write covers both of its bytes, in one beat
-  // or, with 8-bit beats, in two.
+  // or, with 8-bit beats, in two. Of a write still missing beats, only the
+  // pieces whose beats are all in are learnt, since a piece commits only
+  // with its data complete.
   function void learn_device(hb_tb_write write);
     int unsigned tag = 0;
     bit [1:0] covered[bit [31:0]];
@@ -170,6 +172,7 @@ class hb_tb_cpu_scoreboard;
       bit [31:0] first;
       bit [31:0] aligned;
       bit [ 7:0] lanes;
+      if (!write.complete() && !piece_complete(write, beat)) continue;
       first   = beat_address(write.addr, write.len, write.size, write.burst, beat);
       aligned = first & ~32'h7;
       lanes   = beat_lanes(write.addr, write.len, write.size, write.burst, beat);
@@ -190,6 +193,15 @@ class hb_tb_cpu_scoreboard;
     if (tag == 0) return;
     device_by_tag[tag] = write;
     tag_by_seq[write.seq] = tag;
+  endfunction
+
+  function bit piece_complete(hb_tb_write write, int beat);
+    foreach (model.pieces[write.seq][index]) begin
+      hb_tb_piece piece = model.pieces[write.seq][index];
+      if (beat >= piece.first_beat && beat < piece.first_beat + piece.beats)
+        return piece.data_complete();
+    end
+    return 0;
   endfunction
 
   function void refresh();
@@ -279,13 +291,7 @@ class hb_tb_cpu_scoreboard;
       int unsigned tag;
       cell_addr = {line, 6'b0} + 32'(2 * index);
       tag = 32'(cell_tag(cell_addr, data[2*index], data[2*index+1]));
-      if (!known(
-              tag
-          ) || (tag != 0 && device_by_tag.exists(
-              tag
-          ) && !cells_of[tag].exists(
-              cell_addr
-          )))
+      if (!knows_cell(tag, cell_addr))
         tb_fail($sformatf(
                 "CPU %0d %s reads %02h%02h at %08h, which no write stored there",
                 cpu,
@@ -340,9 +346,10 @@ class hb_tb_cpu_scoreboard;
     return store;
   endfunction
 
-  // A piece can commit before the later beats of its burst arrive, so a
-  // read may find a tag whose write is still incomplete. Such a write is
-  // learnt as far as it goes and learnt again once complete.
+  // A piece can commit before the later beats of its burst arrive, so a CPU
+  // or a device read may find a tag whose write is still incomplete. Such a
+  // write is learnt as far as its complete pieces go and learnt again once
+  // all its beats are in.
   function bit knows_cell(int unsigned tag, bit [31:0] cell_addr);
     if (tag == 0) return 1;
     if (known(tag) && cells_of[tag].exists(cell_addr)) return 1;
