@@ -64,6 +64,48 @@ with assertions on, on fixed seeds listed in
 ``TEST PASSED <name>`` and exits with 0. A test that could not meet its case
 (for example a stall that ended too early) fails rather than passes.
 
+The testbench also builds at the reduced sizes of the layout
+(``HB_REDUCED_DEFINES`` in ``syn/config.mk``), the sizes at which the
+gate-level check runs. ``make test-build TB_SIZE=reduced`` builds it in
+``build/tb_reduced``, and ``make test-run TB_SIZE=reduced`` runs the
+top-level lines of the regression list on it. A test that needs more than
+that build has prints ``TEST SKIPPED <name>`` with its reason before any
+stimulus, and the run script counts it as a skip, never as a pass. At full
+size no test skips. The tests that skip at the layout's sizes are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - tests
+     - reason
+   * - ``apply_time``, ``drain_timeout``, ``apply_bound_random``,
+       ``nc_long_burst_apply``, ``throughput``, ``bready_low_isolation``,
+       ``bready_low_reset``
+     - their apply and throughput figures count on 32 line buffers taking
+       ownership in parallel. With 4, pieces wait for a line to be written
+       back before they can take it. The two ``bready_low`` tests also use
+       AXI IDs above 3
+   * - ``apply_nc_chain_flip``, ``coherent_to_noncoherent_swap``,
+       ``read_held_lines``, ``drop_chain_marked_id``,
+       ``apply_drain_waiting_write``, ``apply_drain_waiting_write_read``,
+       ``write_combining``
+     - they hold more lines at once than the build has (26, 16, 10, 6 and
+       4 plus a stream), or two lines that the low-water mark of 4 closes
+   * - ``b_queue_rack_hold``, ``read_rready_low``
+     - 10 writes in the trackers at once, or 6 reads held on one port
+   * - ``reset_under_traffic``
+     - W data run ahead of AW only at the full-size write rate
+   * - ``b_queue_full``, ``err_burst``, ``err_decode``,
+       ``err_disabled_order``, ``err_wrap_unaligned``,
+       ``first_cycle_after_reset``, ``read_errors``, ``read_reset``,
+       ``rresp_fixed``, ``drop_flag_after_error_b``, ``reset_mid_apply``
+     - they use AXI IDs above 3 and compare them with the log or count them
+       as separate streams (``reset_mid_apply`` also expects the full-size
+       ``LIMITS`` reset value)
+   * - ``overlap_reject``, ``err_burst_all_sources``, ``port_unaffected``
+     - they program windows 4 to 8
+
 Reference model
 ---------------
 

@@ -215,6 +215,9 @@ class hb_tb_write_combining_test extends hb_tb_test;
   virtual task body();
     bit [31:0] line0;
     bit [31:0] line1;
+    if (tb_skip(hb_pkg::NUM_LINES < 6,
+                "with the low-water mark of 4, two held lines need 6 line buffers to stay open"))
+      return;
     env.watchdog_limit = 100_000;
     env.setup(0);
     line0 = 32'h1000_4000;
@@ -303,6 +306,7 @@ class hb_tb_err_decode_test extends hb_tb_test;
   endtask
 
   virtual task body();
+    if (tb_skip(TB_AXI_IDS < 16, "uses AXI IDs above 3")) return;
     env.watchdog_limit = 50_000;
     env.setup();
     one_case(0, 4'h1, 32'h0800_0000, 3);
@@ -330,6 +334,7 @@ class hb_tb_err_burst_test extends hb_tb_test;
   endtask
 
   virtual task body();
+    if (tb_skip(TB_AXI_IDS < 16, "uses AXI IDs above 3")) return;
     env.watchdog_limit = 50_000;
     env.setup();
     one_case(0, 4'h1, 32'h1000_6000, 3, BURST_FIXED);
@@ -460,6 +465,9 @@ class hb_tb_reset_under_traffic_test extends hb_tb_test;
   virtual task body();
     bit [31:0] value;
     int waited;
+    if (tb_skip(hb_pkg::WBUF_DEPTH < 16 || hb_pkg::NUM_LINES < 32,
+                "W data run ahead of AW only at the full-size write rate"))
+      return;
     env.watchdog_limit = 100_000;
     env.setup();
     for (int count = 0; count < 30; count++) begin
@@ -506,6 +514,7 @@ class hb_tb_first_cycle_after_reset_test extends hb_tb_test;
     hb_tb_burst item;
     longint first_cycle;
     longint accepted;
+    if (tb_skip(TB_AXI_IDS < 16, "uses AXI ID 5")) return;
     env.watchdog_limit = 20_000;
     env.assert_reset();
     repeat (4) @(negedge env.sys.clk);
@@ -564,6 +573,9 @@ class hb_tb_throughput_test extends hb_tb_test;
     longint end_cycle;
     real bytes_per_cycle;
     real percent;
+    if (tb_skip(hb_pkg::NUM_LINES < 32,
+                "the 90% write throughput target counts on 32 line buffers"))
+      return;
     env.watchdog_limit = 100_000;
     env.setup();
     for (int count = 0; count < Bursts; count++) begin

@@ -93,6 +93,7 @@ class hb_tb_drop_chain_marked_id_test extends hb_tb_test;
   endtask
 
   virtual task body();
+    if (tb_skip(hb_pkg::NUM_LINES < 32, "needs 6 line buffers at once")) return;
     env.watchdog_limit = 150_000;
     env.setup(8);
     for (int round = 0; round < 6; round++) one_round(round);
@@ -595,6 +596,9 @@ class hb_tb_b_queue_rack_hold_test extends hb_tb_b_entry_test;
   endtask
 
   virtual task body();
+    if (tb_skip(hb_pkg::NUM_TRK < 32 || TB_AXI_IDS < 16,
+                "needs 10 writes in the trackers at once and AXI IDs up to 15"))
+      return;
     env.watchdog_limit = 200_000;
     env.setup(16);
     start_monitors();
@@ -842,6 +846,7 @@ class hb_tb_err_burst_all_sources_test extends hb_tb_test;
   endfunction
 
   virtual task body();
+    if (tb_skip(TB_WINDOWS < 16, "programs window 8")) return;
     env.watchdog_limit = 250_000;
     monitor = new(env.ace.vif, env.sys, env.model);
     env.setup(8);

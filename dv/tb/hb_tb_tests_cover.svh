@@ -127,6 +127,7 @@ class hb_tb_b_queue_full_test extends hb_tb_b_entry_test;
   endtask
 
   virtual task body();
+    if (tb_skip(TB_AXI_IDS < 16, "uses AXI IDs up to 15")) return;
     env.watchdog_limit = 100_000;
     env.setup(8);
     start_monitors();

@@ -58,6 +58,7 @@ class hb_tb_err_disabled_order_test extends hb_tb_test;
   endtask
 
   virtual task body();
+    if (tb_skip(TB_AXI_IDS < 16, "uses AXI IDs above 3")) return;
     env.watchdog_limit = 50_000;
     env.apb.write_ok(REG_IRQ_ENABLE, 32'h1 << IRQ_ERROR);
 

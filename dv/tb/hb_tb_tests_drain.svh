@@ -263,6 +263,7 @@ class hb_tb_apply_drain_waiting_write_test extends hb_tb_drain_waiting_test;
   endtask
 
   virtual task body();
+    if (tb_skip(hb_pkg::NUM_LINES < 32, "holds 4 lines while it streams through 6 more")) return;
     env.watchdog_limit = 100_000;
     setup_apply_case();
     base_windows = env.windows;
@@ -405,6 +406,7 @@ class hb_tb_apply_drain_waiting_write_read_test extends hb_tb_drain_waiting_test
   endtask
 
   virtual task body();
+    if (tb_skip(hb_pkg::NUM_LINES < 32, "holds 4 lines while it streams through 6 more")) return;
     env.watchdog_limit = 100_000;
     setup_apply_case();
     base_windows = env.windows;

@@ -355,6 +355,7 @@ class hb_tb_err_wrap_unaligned_test extends hb_tb_error_log_test;
 
   virtual task body();
     int unsigned slverr_before[TB_PORTS];
+    if (tb_skip(TB_AXI_IDS < 16, "uses AXI IDs above 3")) return;
     env.watchdog_limit = 40_000;
     env.setup();
     start_monitor();

@@ -461,6 +461,9 @@ class hb_tb_bready_low_test extends hb_tb_system_random_test;
   endtask
 
   virtual task body();
+    if (tb_skip(hb_pkg::NUM_LINES < 32 || TB_AXI_IDS < 16,
+                "its write rate target counts on 32 line buffers, and it uses AXI IDs above 3"))
+      return;
     env.watchdog_limit = 300_000;
     env.rsb.stall_limit = 50_000;
     full_rate();
@@ -607,6 +610,7 @@ class hb_tb_apply_nc_chain_flip_test extends hb_tb_isolation_apply_test;
   endtask
 
   virtual task body();
+    if (tb_skip(hb_pkg::NUM_LINES < 32, "needs 26 held lines")) return;
     env.watchdog_limit = 100_000;
     setup_apply_case();
     base_windows = env.windows;
@@ -839,6 +843,7 @@ class hb_tb_nc_long_burst_apply_test extends hb_tb_isolation_apply_test;
   endtask
 
   virtual task body();
+    if (tb_skip(hb_pkg::NUM_LINES < 32, "the apply bound counts on 32 line buffers")) return;
     env.watchdog_limit = 200_000;
     setup_apply_case();
     next_base = 32'h1000_4000;

@@ -371,6 +371,7 @@ class hb_tb_drop_flag_after_error_b_test extends hb_tb_ncorder_test;
 
   virtual task body();
     bit [7:0] image[bit [31:0]];
+    if (tb_skip(TB_AXI_IDS < 16, "uses AXI IDs up to 15 as separate streams")) return;
     env.watchdog_limit = 100_000;
     env.setup();
     one_round(0, 1, image);

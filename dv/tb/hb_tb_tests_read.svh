@@ -182,6 +182,7 @@ class hb_tb_read_held_lines_test extends hb_tb_read_test;
     localparam int Lines = 10;
     longint write_backs_before;
     hb_tb_read reads[$];
+    if (tb_skip(hb_pkg::NUM_LINES < 32, "needs 10 held lines")) return;
     env.watchdog_limit = 200_000;
     env.setup();
     set_evict(0, 1);
@@ -344,6 +345,9 @@ class hb_tb_read_rready_low_test extends hb_tb_read_test;
   virtual task body();
     longint own_before;
     int waited;
+    if (tb_skip(hb_pkg::NUM_RD_SLOTS < 8 || TB_AXI_IDS < 6,
+                "holds 6 reads of distinct IDs on port 0, more than its reorder slots"))
+      return;
     env.watchdog_limit = 200_000;
     env.setup();
     env.dev[0].r_hold = 1;
@@ -434,6 +438,7 @@ class hb_tb_read_errors_test extends hb_tb_read_test;
     hb_tb_read fast;
     hb_tb_read split;
     longint plain_before;
+    if (tb_skip(TB_AXI_IDS < 16, "uses AXI IDs above 3")) return;
     env.watchdog_limit = 100_000;
     env.setup();
     plain_before = env.rsb.ace_plain_reads;
@@ -511,6 +516,7 @@ class hb_tb_read_reset_test extends hb_tb_read_test;
     hb_tb_read early;
     longint first_cycle;
     int waited;
+    if (tb_skip(TB_AXI_IDS < 16, "uses AXI IDs above 3")) return;
     env.watchdog_limit = 200_000;
     env.setup();
     for (int count = 0; count < 30; count++) begin

@@ -573,6 +573,9 @@ class hb_tb_apply_time_test extends hb_tb_reconfig_test;
 
   virtual task body();
     hb_tb_window_t next[TB_WINDOWS];
+    if (tb_skip(hb_pkg::NUM_LINES < 32,
+                "the 256-cycle apply figure counts on 32 line buffers"))
+      return;
     env.watchdog_limit = 200_000;
     base_setup(8);
     base_windows = env.windows;
@@ -613,6 +616,7 @@ class hb_tb_port_unaffected_test extends hb_tb_reconfig_test;
     bit [31:0] port1_base;
     int refused;
     int accepted;
+    if (tb_skip(TB_WINDOWS < 16, "changes window 4")) return;
     env.watchdog_limit = 60_000;
     base_setup(0);
     port1_base = 32'h2000_0800;
@@ -714,6 +718,7 @@ class hb_tb_coherent_to_noncoherent_swap_test extends hb_tb_reconfig_test;
     hb_tb_burst late[$];
     bit [7:0] image[bit [31:0]];
     int held;
+    if (tb_skip(hb_pkg::NUM_LINES < 32, "needs 16 held lines in one window")) return;
     env.watchdog_limit = 60_000;
     base_setup(0);
     next = env.windows;
@@ -777,6 +782,7 @@ class hb_tb_overlap_reject_test extends hb_tb_reconfig_test;
 
   virtual task body();
     hb_tb_window_t next[TB_WINDOWS];
+    if (tb_skip(TB_WINDOWS < 16, "stages window 8")) return;
     env.watchdog_limit = 80_000;
     for (int port = 0; port < TB_PORTS; port++) env.dev[port].aw_gap_pct = 10;
     base_setup(8);
@@ -888,6 +894,9 @@ class hb_tb_drain_timeout_test extends hb_tb_reconfig_test;
     hb_tb_window_t next[TB_WINDOWS];
     longint start_bytes;
     int resumed;
+    if (tb_skip(hb_pkg::NUM_LINES < 32,
+                "the 256-cycle apply figure counts on 32 line buffers"))
+      return;
     env.watchdog_limit = 80_000;
     base_setup(8);
     env.apb.write_ok(REG_DRAIN_TIMEOUT, 32'(Timeout));
@@ -1098,6 +1107,9 @@ class hb_tb_reset_mid_apply_test extends hb_tb_reconfig_test;
     hb_tb_write first_write;
     bit [31:0] value;
     longint first_cycle;
+    if (tb_skip(TB_AXI_IDS < 16 || hb_pkg::NUM_LINES < 32,
+                "expects AXI ID 9 and the full-size LIMITS reset value"))
+      return;
     env.watchdog_limit = 60_000;
     base_setup(0);
     stream(80, 32'h1000_0000, 32'h1000_8000);

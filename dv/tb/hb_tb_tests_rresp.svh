@@ -422,6 +422,7 @@ class hb_tb_rresp_fixed_test extends hb_tb_rresp_test;
   endtask
 
   virtual task body();
+    if (tb_skip(TB_AXI_IDS < 16, "uses AXI IDs above 3")) return;
     env.watchdog_limit = 50_000;
     env.setup();
     fixed_case(0, 4'h1, 32'h1000_C004, 3, 2);
