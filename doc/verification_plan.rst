@@ -46,7 +46,8 @@ The scoreboards check:
   acceptance order, whatever their IDs
 * the order in which each stream's writes become visible to the CPU agents.
   Device data are tagged per write, so every value a CPU reads names its
-  writer
+  writer. A piece may be seen once all its beats are in, before the rest
+  of its burst has arrived
 * with the CPU agents on, every 16-bit cell a device reads from a coherent
   window. It must hold a writer's value (device write, CPU store or the
   initial value) that no writer ordered after it had replaced before the
