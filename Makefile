@@ -81,7 +81,7 @@ endif
 ifeq ($(TB_SIZE),reduced)
 test-run:
 	awk '!/^[[:space:]]*#/ && (NF == 2 || $$1 == "tb")' dv/tests/cases/regression.list > $(TB_DIR)/regression.list
-	TB_DIR=$(TB_DIR) LOGS=$(TB_LOGS) scripts/run_tests.sh $(TB_DIR)/regression.list dv/tests/cases/known_failures.list
+	TB_DIR=$(TB_DIR) LOGS=$(TB_LOGS) SKIP_OK=1 scripts/run_tests.sh $(TB_DIR)/regression.list dv/tests/cases/known_failures.list
 else
 test-run:
 	scripts/run_tests.sh dv/tests/cases/regression.list dv/tests/cases/known_failures.list
@@ -100,7 +100,7 @@ soak:
 	mkdir -p $(BUILD)
 	seq $(SOAK_FIRST) $(SOAK_LAST) | sed 's/^/$(SOAK_TEST) /' > $(BUILD)/soak.list
 	seq $(SOAK_APPLY_FIRST) $(SOAK_APPLY_LAST) | sed 's/^/$(SOAK_APPLY_TEST) /' >> $(BUILD)/soak.list
-	TB_DIR=$(TB_DIR) LOGS=$(TB_LOGS) scripts/run_tests.sh $(BUILD)/soak.list
+	TB_DIR=$(TB_DIR) LOGS=$(TB_LOGS) SKIP_OK=$(if $(filter reduced,$(TB_SIZE)),1,0) scripts/run_tests.sh $(BUILD)/soak.list
 
 # COVERAGE
 coverage:

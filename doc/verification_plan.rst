@@ -72,7 +72,8 @@ gate-level check runs. ``make test-build TB_SIZE=reduced`` builds it in
 top-level lines of the regression list on it. A test that needs more than
 that build has prints ``TEST SKIPPED <name>`` with its reason before any
 stimulus, and the run script counts it as a skip, never as a pass. At full
-size no test skips. The tests that skip at the layout's sizes are:
+size no test skips, and the run script counts a skip there as a failure. The
+tests that skip at the layout's sizes are:
 
 .. list-table::
    :header-rows: 1

@@ -2,7 +2,8 @@
 # Runs every line of a regression list in parallel and prints one summary line.
 # List lines: [bench] test seed. The bench defaults to tb (the top level).
 # TB_DIR selects the top-level build and LOGS the log folder. A test that
-# cannot apply to its build prints TEST SKIPPED and counts as a skip.
+# cannot apply to its build prints TEST SKIPPED. It counts as a skip only
+# when SKIP_OK is 1 (the reduced build), and as a failure otherwise.
 set -u
 list=$1
 known=${2:-/dev/null}
@@ -44,7 +45,7 @@ while read -r verdict bench test seed _; do
   [ -z "$verdict" ] && continue
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
-  elif [ "$verdict" = SKIP ]; then
+  elif [ "$verdict" = SKIP ] && [ "${SKIP_OK:-0}" = 1 ]; then
     skipped=$((skipped + 1))
   elif grep -qE "^$bench +$test +$seed( |$)" "$known" 2>/dev/null; then
     knownfail=$((knownfail + 1))
