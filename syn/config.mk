@@ -47,10 +47,12 @@ export HOLD_SLACK_MARGIN = 0.2
 # Twelve macros (eight for the line RAM, four for the reorder buffer) sit in
 # two columns of six rows with three standard cell bands between them. Pins
 # go on the left and right edges, where no macro row reaches the core edge.
-# The die is sized for the layout build at about 67% utilization outside the
-# macros and their halos, which keeps the clock tree short.
-export DIE_AREA = 0 0 1800 1800
-export CORE_AREA = 20 20 1780 1780
+# The die leaves room for the buffers that repair adds after global routing:
+# on a 1,800 um die the layout build reached 78% utilization (macros
+# included) and legalization failed after that repair, so the die is 2,200 um
+# (about 52% with the macros).
+export DIE_AREA = 0 0 2200 2200
+export CORE_AREA = 20 20 2180 2180
 export MACRO_PLACEMENT_TCL = $(HB_ROOT)/syn/macro_place.tcl
 export MACRO_PLACE_HALO = 10 10
 export PDN_TCL = $(HB_ROOT)/syn/pdn.tcl
@@ -61,8 +63,9 @@ export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 # TopMetal1 is opened for routing to give vertical tracks over the macro
 # columns (the clock tree otherwise detours around them). Global routing
 # showed about 25% usage on a larger die, so placement is not routability
-# driven.
-export PLACE_DENSITY = 0.72
+# driven. A target density below the old 0.72 spreads the cells so that
+# repair finds free sites near each net.
+export PLACE_DENSITY = 0.62
 export TNS_END_PERCENT = 100
 export MAX_ROUTING_LAYER = TopMetal1
 export GPL_ROUTABILITY_DRIVEN = 0
