@@ -1,3 +1,11 @@
+// AXI ID FOLDING
+// Literal IDs are masked to the port's ID width, so reduced builds with
+// 2-bit IDs see IDs 4 to 15 as IDs 0 to 3. At full size the mask keeps every
+// bit.
+function automatic bit [3:0] fold_id(bit [3:0] id);
+  return id & 4'(TB_AXI_IDS - 1);
+endfunction
+
 // TEST BASE
 class hb_tb_test;
   hb_tb_env env;
@@ -300,13 +308,12 @@ class hb_tb_err_decode_test extends hb_tb_test;
   endfunction
 
   task one_case(int port, bit [3:0] id, bit [31:0] addr, bit [7:0] len);
-    env.send(port, env.make_burst(port, id, addr, len, 3, BURST_INCR));
+    env.send(port, env.make_burst(port, fold_id(id), addr, len, 3, BURST_INCR));
     env.wait_responses();
-    env.expect_error(ERR_DECODE, port, id, 1, addr, 1);
+    env.expect_error(ERR_DECODE, port, fold_id(id), 1, addr, 1);
   endtask
 
   virtual task body();
-    if (tb_skip(TB_AXI_IDS < 16, "uses AXI IDs above 3")) return;
     env.watchdog_limit = 50_000;
     env.setup();
     one_case(0, 4'h1, 32'h0800_0000, 3);
@@ -315,8 +322,8 @@ class hb_tb_err_decode_test extends hb_tb_test;
     one_case(0, 4'h4, 32'h7000_0FC0, 15);
     if (env.sb.resp_count[0][RESP_DECERR] + env.sb.resp_count[1][RESP_DECERR] != 4)
       tb_fail("expected four DECERR responses");
-    env.send(0, env.make_burst(0, 4'h5, 32'h1000_5000, 7, 3, BURST_INCR));
-    env.send(1, env.make_burst(1, 4'h6, 32'h2000_5000, 3, 3, BURST_INCR));
+    env.send(0, env.make_burst(0, fold_id(4'h5), 32'h1000_5000, 7, 3, BURST_INCR));
+    env.send(1, env.make_burst(1, fold_id(4'h6), 32'h2000_5000, 3, 3, BURST_INCR));
     finish_clean();
   endtask
 endclass
@@ -328,21 +335,20 @@ class hb_tb_err_burst_test extends hb_tb_test;
   endfunction
 
   task one_case(int port, bit [3:0] id, bit [31:0] addr, bit [7:0] len, bit [1:0] burst);
-    env.send(port, env.make_burst(port, id, addr, len, 3, burst));
+    env.send(port, env.make_burst(port, fold_id(id), addr, len, 3, burst));
     env.wait_responses();
-    env.expect_error(ERR_BURST, port, id, 1, addr, 1);
+    env.expect_error(ERR_BURST, port, fold_id(id), 1, addr, 1);
   endtask
 
   virtual task body();
-    if (tb_skip(TB_AXI_IDS < 16, "uses AXI IDs above 3")) return;
     env.watchdog_limit = 50_000;
     env.setup();
     one_case(0, 4'h1, 32'h1000_6000, 3, BURST_FIXED);
     one_case(1, 4'h2, 32'h2000_6000, 4, BURST_WRAP);
     one_case(0, 4'h3, 32'h1000_6040, 5, BURST_WRAP);
     one_case(1, 4'h4, 32'h2000_6040, 1, BURST_RESERVED);
-    env.send(0, env.make_burst(0, 4'h5, 32'h1000_6080, 7, 3, BURST_INCR));
-    env.send(1, env.make_burst(1, 4'h6, 32'h2000_6080, 3, 3, BURST_WRAP));
+    env.send(0, env.make_burst(0, fold_id(4'h5), 32'h1000_6080, 7, 3, BURST_INCR));
+    env.send(1, env.make_burst(1, fold_id(4'h6), 32'h2000_6080, 3, 3, BURST_WRAP));
     finish_clean();
   endtask
 endclass
@@ -514,11 +520,10 @@ class hb_tb_first_cycle_after_reset_test extends hb_tb_test;
     hb_tb_burst item;
     longint first_cycle;
     longint accepted;
-    if (tb_skip(TB_AXI_IDS < 16, "uses AXI ID 5")) return;
     env.watchdog_limit = 20_000;
     env.assert_reset();
     repeat (4) @(negedge env.sys.clk);
-    item = env.make_burst(0, 4'h5, 32'h1000_B000, 1, 3, BURST_INCR);
+    item = env.make_burst(0, fold_id(4'h5), 32'h1000_B000, 1, 3, BURST_INCR);
     item.w_first = 1;
     env.send(0, item);
 
@@ -549,11 +554,11 @@ class hb_tb_first_cycle_after_reset_test extends hb_tb_test;
     if (accepted - first_cycle > 4) tb_fail("AW not accepted soon after reset");
     if (env.sb.resp_count[0][RESP_SLVERR] != 1) tb_fail("write to the disabled port not SLVERR");
     env.apb.write_ok(REG_IRQ_ENABLE, 32'h1 << IRQ_ERROR);
-    env.expect_error(ERR_PORT_DISABLED, 0, 4'h5, 1, 32'h1000_B000, 1);
+    env.expect_error(ERR_PORT_DISABLED, 0, fold_id(4'h5), 1, 32'h1000_B000, 1);
 
     env.setup();
-    env.send(0, env.make_burst(0, 4'h6, 32'h1000_B000, 7, 3, BURST_INCR));
-    env.send(1, env.make_burst(1, 4'h7, 32'h2000_B000, 7, 3, BURST_INCR));
+    env.send(0, env.make_burst(0, fold_id(4'h6), 32'h1000_B000, 7, 3, BURST_INCR));
+    env.send(1, env.make_burst(1, fold_id(4'h7), 32'h2000_B000, 7, 3, BURST_INCR));
     finish_clean();
   endtask
 endclass

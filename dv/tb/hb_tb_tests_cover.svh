@@ -47,12 +47,12 @@ class hb_tb_b_queue_full_test extends hb_tb_b_entry_test;
 
     window = rng.chance(50) ? 1 : 0;
     base = {env.windows[window].base_page, 12'b0} + 32'(32'h1000 * (round + 1));
-    first_id = 4'(rng.range(0, 15));
+    first_id = fold_id(4'(rng.range(0, 15)));
     kind = (round + port) % 3;
     err_index = Entries - 1 - int'(rng.range(0, 7));
 
     // Error burst with the ID of the burst before it or the ID of its place
-    err_id = rng.chance(50) ? first_id + 4'(err_index - 1) : first_id + 4'(err_index);
+    err_id = fold_id(rng.chance(50) ? first_id + 4'(err_index - 1) : first_id + 4'(err_index));
     err_len = 8'(rng.range(0, 3));
     err_burst = BURST_INCR;
     case (kind)
@@ -80,8 +80,8 @@ class hb_tb_b_queue_full_test extends hb_tb_b_entry_test;
       if (index == err_index)
         env.send(port, env.make_burst(port, err_id, err_addr, err_len, 3, err_burst));
       else
-        env.send(port, env.make_burst(port, first_id + 4'(index), base + 32'(64 * index), len, 3,
-                                      BURST_INCR));
+        env.send(port, env.make_burst(port, fold_id(first_id + 4'(index)), base + 32'(64 * index),
+                                      len, 3, BURST_INCR));
     end
     wait_stop(port, 100);
     hold = int'(rng.range(2, 60));
@@ -127,7 +127,6 @@ class hb_tb_b_queue_full_test extends hb_tb_b_entry_test;
   endtask
 
   virtual task body();
-    if (tb_skip(TB_AXI_IDS < 16, "uses AXI IDs up to 15")) return;
     env.watchdog_limit = 100_000;
     env.setup(8);
     start_monitors();

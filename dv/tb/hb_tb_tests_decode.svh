@@ -39,14 +39,14 @@ class hb_tb_err_disabled_order_test extends hb_tb_test;
 
   task write_case(string what, int port, bit [3:0] id, bit [31:0] addr, bit [7:0] len,
                   bit [1:0] burst);
-    env.send(port, env.make_burst(port, id, addr, len, 3, burst));
+    env.send(port, env.make_burst(port, fold_id(id), addr, len, 3, burst));
     env.wait_responses();
-    check_code(what, port, id, addr);
+    check_code(what, port, fold_id(id), addr);
   endtask
 
   task read_case(string what, int port, bit [3:0] id, bit [31:0] addr, bit [7:0] len,
                  bit [2:0] size, bit [1:0] burst);
-    hb_tb_read read = env.make_read(port, id, addr, len, size, burst);
+    hb_tb_read read = env.make_read(port, fold_id(id), addr, len, size, burst);
     env.send_read(port, read);
     env.wait_read(read, 2000);
     foreach (read.resp[beat]) begin
@@ -54,11 +54,10 @@ class hb_tb_err_disabled_order_test extends hb_tb_test;
         tb_fail($sformatf("%s: RRESP %0d on beat %0d, expected SLVERR", what, read.resp[beat], beat
                 ));
     end
-    check_code(what, port, id, addr);
+    check_code(what, port, fold_id(id), addr);
   endtask
 
   virtual task body();
-    if (tb_skip(TB_AXI_IDS < 16, "uses AXI IDs above 3")) return;
     env.watchdog_limit = 50_000;
     env.apb.write_ok(REG_IRQ_ENABLE, 32'h1 << IRQ_ERROR);
 
@@ -75,8 +74,8 @@ class hb_tb_err_disabled_order_test extends hb_tb_test;
     if (wrong_codes != "") tb_fail({"decode check order:", wrong_codes});
 
     env.setup();
-    env.send(0, env.make_burst(0, 4'h8, 32'h1000_0000, 7, 3, BURST_INCR));
-    env.send(1, env.make_burst(1, 4'h9, 32'h2000_0000, 7, 3, BURST_INCR));
+    env.send(0, env.make_burst(0, fold_id(4'h8), 32'h1000_0000, 7, 3, BURST_INCR));
+    env.send(1, env.make_burst(1, fold_id(4'h9), 32'h2000_0000, 7, 3, BURST_INCR));
     finish_clean();
   endtask
 endclass

@@ -328,6 +328,7 @@ class hb_tb_err_wrap_unaligned_test extends hb_tb_error_log_test;
     bit [31:0] value;
     string what;
     what = $sformatf("WRAP port %0d addr %08h len %0d size %0d", port, addr, len, size);
+    id = fold_id(id);
     own_before = env.ace.own_total;
     nc_before = env.ace.write_no_snoop_total;
     item = env.make_burst(port, id, addr, len, size, BURST_WRAP);
@@ -355,7 +356,6 @@ class hb_tb_err_wrap_unaligned_test extends hb_tb_error_log_test;
 
   virtual task body();
     int unsigned slverr_before[TB_PORTS];
-    if (tb_skip(TB_AXI_IDS < 16, "uses AXI IDs above 3")) return;
     env.watchdog_limit = 40_000;
     env.setup();
     start_monitor();
@@ -380,7 +380,7 @@ class hb_tb_err_wrap_unaligned_test extends hb_tb_error_log_test;
     env.send(0, env.make_burst(0, 4'h1, 32'h1000_7000, 3, 3, BURST_WRAP));
     env.send(0, env.make_burst(0, 4'h2, 32'h3000_7040, 7, 2, BURST_WRAP));
     env.send(1, env.make_burst(1, 4'h3, 32'h2000_7080, 1, 1, BURST_WRAP));
-    env.send(1, env.make_burst(1, 4'h4, 32'h4000_70C8, 15, 3, BURST_WRAP));
+    env.send(1, env.make_burst(1, fold_id(4'h4), 32'h4000_70C8, 15, 3, BURST_WRAP));
     finish_clean();
   endtask
 endclass

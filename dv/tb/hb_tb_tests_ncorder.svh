@@ -317,12 +317,12 @@ class hb_tb_drop_flag_after_error_b_test extends hb_tb_ncorder_test;
     if (coherent) env.ace.inject_error(data_addr);
     else env.ace.inject_wns_error(data_addr);
 
-    // Fill every B entry
+    // Fill every B entry, on the IDs other than the data and flag IDs
     env.dev[0].b_ready_pct = 0;
     env.send(0, env.make_burst(0, 4'h1, data_addr, 1, 3, BURST_INCR));
     for (int index = 0; index < Entries - 1; index++)
-      env.send(0, env.make_burst(0, 4'(2 + index % 14), fill_base + 32'(8 * index), 0, 3,
-                                 BURST_INCR));
+      env.send(0, env.make_burst(0, 4'(2 + index % (TB_AXI_IDS - 2)), fill_base + 32'(8 * index), 0,
+                                 3, BURST_INCR));
     env.send(0, env.make_burst(0, 4'h0, flag_addr, 0, 3, BURST_INCR));
     wait_reserved(Entries, 5_000);
     data_write = find_write(0, data_addr);
@@ -375,7 +375,6 @@ class hb_tb_drop_flag_after_error_b_test extends hb_tb_ncorder_test;
 
   virtual task body();
     bit [7:0] image[bit [31:0]];
-    if (tb_skip(TB_AXI_IDS < 16, "uses AXI IDs up to 15 as separate streams")) return;
     env.watchdog_limit = 100_000;
     env.setup();
     one_round(0, 1, image);

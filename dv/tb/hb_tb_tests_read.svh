@@ -426,11 +426,11 @@ class hb_tb_read_errors_test extends hb_tb_read_test;
 
   task error_read(int port, bit [3:0] id, bit [31:0] addr, bit [7:0] len, bit [2:0] size,
                   bit [1:0] burst, bit [1:0] resp, int code);
-    hb_tb_read read = env.make_read(port, id, addr, len, size, burst);
+    hb_tb_read read = env.make_read(port, fold_id(id), addr, len, size, burst);
     env.send_read(port, read);
     env.wait_read(read, 2000);
     expect_resp(read, resp);
-    env.expect_error(code, port, id, 1, addr, 1);
+    env.expect_error(code, port, fold_id(id), 1, addr, 1);
   endtask
 
   virtual task body();
@@ -438,7 +438,6 @@ class hb_tb_read_errors_test extends hb_tb_read_test;
     hb_tb_read fast;
     hb_tb_read split;
     longint plain_before;
-    if (tb_skip(TB_AXI_IDS < 16, "uses AXI IDs above 3")) return;
     env.watchdog_limit = 100_000;
     env.setup();
     plain_before = env.rsb.ace_plain_reads;
@@ -458,8 +457,8 @@ class hb_tb_read_errors_test extends hb_tb_read_test;
     if (env.rsb.ace_plain_reads != plain_before) tb_fail("an error burst was read on ACE");
 
     // An error burst answers after the older read of its ID.
-    slow = env.make_read(0, 4'hA, 32'h1000_0800, 15, 3, BURST_INCR);
-    fast = env.make_read(0, 4'hA, 32'h0900_0000, 0, 3, BURST_INCR);
+    slow = env.make_read(0, fold_id(4'hA), 32'h1000_0800, 15, 3, BURST_INCR);
+    fast = env.make_read(0, fold_id(4'hA), 32'h0900_0000, 0, 3, BURST_INCR);
     env.send_read(0, slow);
     env.send_read(0, fast);
     env.wait_read(fast, 2000);
@@ -467,15 +466,15 @@ class hb_tb_read_errors_test extends hb_tb_read_test;
       tb_fail("error burst answered before the older read of its ID");
     expect_resp(slow, RESP_OKAY);
     expect_resp(fast, RESP_DECERR);
-    env.expect_error(ERR_DECODE, 0, 4'hA, 1, 32'h0900_0000, 1);
+    env.expect_error(ERR_DECODE, 0, fold_id(4'hA), 1, 32'h0900_0000, 1);
 
     // INTERCONNECT ERRORS
     env.ace.inject_error(32'h1000_C000);
     env.ace.inject_error(32'h3000_C000);
     env.ace.inject_error(32'h1000_D000);
-    error_ace(0, 4'hB, 32'h1000_C000, 7);
-    error_ace(1, 4'hC, 32'h3000_C010, 3);
-    split = env.make_read(1, 4'hD, 32'h1000_CFC0, 15, 3, BURST_INCR);
+    error_ace(0, fold_id(4'hB), 32'h1000_C000, 7);
+    error_ace(1, fold_id(4'hC), 32'h3000_C010, 3);
+    split = env.make_read(1, fold_id(4'hD), 32'h1000_CFC0, 15, 3, BURST_INCR);
     env.send_read(1, split);
     env.wait_read(split, 2000);
     foreach (split.resp[beat]) begin
@@ -516,7 +515,6 @@ class hb_tb_read_reset_test extends hb_tb_read_test;
     hb_tb_read early;
     longint first_cycle;
     int waited;
-    if (tb_skip(TB_AXI_IDS < 16, "uses AXI IDs above 3")) return;
     env.watchdog_limit = 200_000;
     env.setup();
     for (int count = 0; count < 30; count++) begin
@@ -536,7 +534,7 @@ class hb_tb_read_reset_test extends hb_tb_read_test;
 
     // The AR waits at the port through reset and its release.
     env.assert_reset();
-    early = env.make_read(0, 4'h5, 32'h1000_B000, 3, 3, BURST_INCR);
+    early = env.make_read(0, fold_id(4'h5), 32'h1000_B000, 3, 3, BURST_INCR);
     env.send_read(0, early);
     repeat (6) @(negedge env.sys.clk);
     env.release_reset();
@@ -546,7 +544,7 @@ class hb_tb_read_reset_test extends hb_tb_read_test;
     if (early.ar_cycle - first_cycle > 4) tb_fail("AR not accepted soon after reset");
     expect_resp(early, RESP_SLVERR);
     env.apb.write_ok(REG_IRQ_ENABLE, 32'h1 << IRQ_ERROR);
-    env.expect_error(ERR_PORT_DISABLED, 0, 4'h5, 1, 32'h1000_B000, 1);
+    env.expect_error(ERR_PORT_DISABLED, 0, fold_id(4'h5), 1, 32'h1000_B000, 1);
 
     env.setup();
     for (int count = 0; count < 12; count++) begin

@@ -1107,9 +1107,7 @@ class hb_tb_reset_mid_apply_test extends hb_tb_reconfig_test;
     hb_tb_write first_write;
     bit [31:0] value;
     longint first_cycle;
-    if (tb_skip(TB_AXI_IDS < 16 || hb_pkg::NUM_LINES < 32,
-                "expects AXI ID 9 and the full-size LIMITS reset value"))
-      return;
+    if (tb_skip(hb_pkg::NUM_LINES < 32, "expects the full-size LIMITS reset value")) return;
     env.watchdog_limit = 60_000;
     base_setup(0);
     stream(80, 32'h1000_0000, 32'h1000_8000);
@@ -1128,7 +1126,7 @@ class hb_tb_reset_mid_apply_test extends hb_tb_reconfig_test;
     shadow = env.windows;
     shadow_enable = 0;
     repeat (4) @(negedge env.sys.clk);
-    item = env.make_burst(1, 4'h9, 32'h2000_0100, 1, 3, BURST_INCR);
+    item = env.make_burst(1, fold_id(4'h9), 32'h2000_0100, 1, 3, BURST_INCR);
     item.w_first = 1;
     env.send(1, item);
     @(negedge env.sys.clk);
@@ -1167,8 +1165,8 @@ class hb_tb_reset_mid_apply_test extends hb_tb_reconfig_test;
     expect_reg(REG_DRAIN_TIMEOUT, 32'hFFFF, 32'd1024, "DRAIN_TIMEOUT");
     expect_reg(REG_LIMITS, 32'h003F_3F3F, 32'h0020_1020, "LIMITS");
     expect_reg(REG_EVICT, 32'h003F_FFFF, 32'h0004_0040, "EVICT");
-    expect_reg(REG_ERR_INFO, 32'h0000_F1F1, {16'b0, 4'h9, 3'b0, 1'b1, 4'(ERR_PORT_DISABLED), 4'h1},
-               "ERR_INFO");
+    expect_reg(REG_ERR_INFO, 32'h0000_F1F1, {
+               16'b0, fold_id(4'h9), 3'b0, 1'b1, 4'(ERR_PORT_DISABLED), 4'h1}, "ERR_INFO");
     expect_reg(REG_ERR_ADDR, 32'hFFFF_FFFF, 32'h2000_0100, "ERR_ADDR");
     expect_reg(REG_ERR_COUNT, 32'hFFFF, 32'h1, "ERR_COUNT");
     expect_reg(REG_IRQ_STATUS, 32'hF, 32'h1 << IRQ_ERROR, "IRQ_STATUS");

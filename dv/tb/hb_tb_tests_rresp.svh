@@ -402,7 +402,7 @@ class hb_tb_rresp_fixed_test extends hb_tb_rresp_test;
     hb_tb_read read;
     longint plain_before = env.rsb.ace_plain_reads;
     env.ace.inject_beat_error(addr, 0, RESP_DECERR);
-    read = env.make_read(port, id, addr, len, size, BURST_FIXED);
+    read = env.make_read(port, fold_id(id), addr, len, size, BURST_FIXED);
     env.send_read(port, read);
     env.wait_read(read, 2000);
     foreach (read.resp[beat]) begin
@@ -417,12 +417,11 @@ class hb_tb_rresp_fixed_test extends hb_tb_rresp_test;
     end
     if (env.rsb.ace_plain_reads != plain_before)
       tb_fail($sformatf("FIXED burst read on ACE: %s", read.describe()));
-    env.expect_error(ERR_BURST, port, id, 1, addr, 1);
+    env.expect_error(ERR_BURST, port, fold_id(id), 1, addr, 1);
     env.ace.read_beat_errors.delete();
   endtask
 
   virtual task body();
-    if (tb_skip(TB_AXI_IDS < 16, "uses AXI IDs above 3")) return;
     env.watchdog_limit = 50_000;
     env.setup();
     fixed_case(0, 4'h1, 32'h1000_C004, 3, 2);
