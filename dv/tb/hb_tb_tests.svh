@@ -223,11 +223,13 @@ class hb_tb_write_combining_test extends hb_tb_test;
   virtual task body();
     bit [31:0] line0;
     bit [31:0] line1;
-    if (tb_skip(hb_pkg::NUM_LINES < 6,
-                "with the low-water mark of 4, two held lines need 6 line buffers to stay open"))
-      return;
     env.watchdog_limit = 100_000;
     env.setup(0);
+
+    // The low-water mark of 4 would close the two held lines with fewer
+    // than 6 line buffers, so smaller builds lower it to keep them open.
+    if (hb_pkg::NUM_LINES < 6)
+      env.apb.write_ok(REG_EVICT, {10'b0, 6'(hb_pkg::NUM_LINES - 2), 16'd0});
     line0 = 32'h1000_4000;
     line1 = 32'h2000_4040;
     for (int count = 0; count < 24; count++) begin
