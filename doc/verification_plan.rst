@@ -72,8 +72,15 @@ gate-level check runs. ``make test-build TB_SIZE=reduced`` builds it in
 top-level lines of the regression list on it. A test that needs more than
 that build has prints ``TEST SKIPPED <name>`` with its reason before any
 stimulus, and the run script counts it as a skip, never as a pass. At full
-size no test skips, and the run script counts a skip there as a failure. The
-tests that skip at the layout's sizes are:
+size no test skips, and the run script counts a skip there as a failure.
+
+Tests that name AXI IDs above 3 mask them to the port's ID width, which
+leaves them unchanged at full size. At 2-bit IDs the error log is expected
+to show the masked ID. Where a test needs streams that must stay apart, it
+picks its IDs so that they stay distinct after the mask. At the reduced
+sizes ``write_combining`` sets ``LOW_WATER`` to 2, so that its two held
+lines stay open with 4 line buffers. The tests that skip at the layout's
+sizes are:
 
 .. list-table::
    :header-rows: 1
@@ -90,21 +97,16 @@ tests that skip at the layout's sizes are:
        AXI IDs above 3
    * - ``apply_nc_chain_flip``, ``coherent_to_noncoherent_swap``,
        ``read_held_lines``, ``drop_chain_marked_id``,
-       ``apply_drain_waiting_write``, ``apply_drain_waiting_write_read``,
-       ``write_combining``
+       ``apply_drain_waiting_write``, ``apply_drain_waiting_write_read``
      - they hold more lines at once than the build has (26, 16, 10, 6 and
-       4 plus a stream), or two lines that the low-water mark of 4 closes
+       4 plus a stream)
    * - ``b_queue_rack_hold``, ``read_rready_low``
      - 10 writes in the trackers at once, or 6 reads held on one port
    * - ``reset_under_traffic``
      - W data run ahead of AW only at the full-size write rate
-   * - ``b_queue_full``, ``err_burst``, ``err_decode``,
-       ``err_disabled_order``, ``err_wrap_unaligned``,
-       ``first_cycle_after_reset``, ``read_errors``, ``read_reset``,
-       ``rresp_fixed``, ``drop_flag_after_error_b``, ``reset_mid_apply``
-     - they use AXI IDs above 3 and compare them with the log or count them
-       as separate streams (``reset_mid_apply`` also expects the full-size
-       ``LIMITS`` reset value)
+   * - ``reset_mid_apply``
+     - it checks the reset value of ``LIMITS``, and the Interface document
+       gives that value only for the full size
    * - ``overlap_reject``, ``err_burst_all_sources``, ``port_unaffected``
      - they program windows 4 to 8
 
