@@ -8,11 +8,6 @@ class hb_tb_scoreboard;
   hb_tb_write     port_order [TB_PORTS][$];  // unanswered bursts in AW order
   int unsigned    resp_count [TB_PORTS][         4];
 
-  // B ENTRIES
-  // An AW taken in the cycle of a B handshake may use the entry that B
-  // frees, so an excess is judged once the cycle is over.
-  hb_tb_write     entry_excess[TB_PORTS];
-
   // WRITENOSNOOP STATISTICS
   longint         wns_matched;
   int             burst_overlap_max;
@@ -23,18 +18,15 @@ class hb_tb_scoreboard;
     ace.sb     = this;
   endfunction
 
-  function void settle_entries(int port, longint cycle);
-    if (entry_excess[port] == null || entry_excess[port].aw_cycle >= cycle) return;
-    tb_fail($sformatf("port %0d accepted an AW with all %0d B entries reserved: %s", port,
-                      hb_pkg::BQ_DEPTH, entry_excess[port].describe()));
-  endfunction
-
+  // The device agent reports the AW of a cycle before its B, so the entries
+  // counted here still include one that a B of the same cycle frees.
   function void aw_seen(hb_tb_write write);
-    settle_entries(write.port, write.aw_cycle);
+    if (port_order[write.port].size() >= TB_B_ENTRIES)
+      tb_fail($sformatf("port %0d accepted an AW with all %0d B entries reserved: %s", write.port,
+                        TB_B_ENTRIES, write.describe()));
     model.accept(write);
     outstanding[write.port][write.id].push_back(write);
     port_order[write.port].push_back(write);
-    if (port_order[write.port].size() > int'(hb_pkg::BQ_DEPTH)) entry_excess[write.port] = write;
   endfunction
 
   function void w_done(hb_tb_write write);
@@ -53,9 +45,6 @@ class hb_tb_scoreboard;
       tb_fail($sformatf("B for %s ahead of the older %s", write.describe(),
                         port_order[port][0].describe()));
     void'(port_order[port].pop_front());
-    if (entry_excess[port] != null && entry_excess[port].aw_cycle == cycle)
-      entry_excess[port] = null;
-    settle_entries(port, cycle);
 
     if (!write.complete()) tb_fail($sformatf("B before the last W beat: %s", write.describe()));
     expected = model.expected_resp(write);
@@ -197,7 +186,6 @@ class hb_tb_scoreboard;
     for (int port = 0; port < TB_PORTS; port++) begin
       for (int id = 0; id < TB_AXI_IDS; id++) outstanding[port][id].delete();
       port_order[port].delete();
-      entry_excess[port] = null;
     end
   endfunction
 
