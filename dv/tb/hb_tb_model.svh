@@ -28,8 +28,6 @@ class hb_tb_err_record;
   endfunction
 endclass
 
-typedef class hb_tb_ace_txn;
-
 // ONE LINE PIECE OF A DEVICE WRITE
 // A run of consecutive beats of one burst in one line. The WriteNoSnoop
 // fields are filled in for non-coherent pieces as the interconnect sees them.
@@ -39,7 +37,6 @@ class hb_tb_piece;
   int                  first_beat;
   int                  beats;
   bit           [25:0] line;
-  hb_tb_ace_txn        txn;
   bit                  issued;
   bit                  errored;
   longint              aw_first;  // first cycle of its AWVALID

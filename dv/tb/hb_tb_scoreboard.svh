@@ -113,7 +113,6 @@ class hb_tb_scoreboard;
               ));
     wns_matched++;
     write = piece.write;
-    piece.txn = txn;
     piece.issued = 1;
     piece.aw_first = txn.aw_first;
     piece.aw_cycle = txn.aw_cycle;
