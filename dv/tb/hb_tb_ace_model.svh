@@ -734,7 +734,7 @@ class hb_tb_ace_model;
           end
         end
         if (txn.op == ACE_READ_UNIQUE || txn.op == ACE_MAKE_UNIQUE) begin
-          if (txn.err) model.line_error(txn.line, 1, sys.cycle);
+          if (txn.err) model.line_error(txn.line, sys.cycle);
           else begin
             grant(txn.line);
             trace_line(txn.line, $sformatf("%s granted", txn.op.name()));

@@ -425,8 +425,7 @@ class hb_tb_ref_model;
     return older.port == younger.port && (older.strict || younger.strict || older.id == younger.id);
   endfunction
 
-  // An ownership or WriteNoSnoop error on a line drops every unanswered write
-  // of that kind in the line, and everything ordered behind those.
+  // DROPS
   function void drop(hb_tb_write write, longint cycle);
     write.dropped = 1;
     dropped_at[write.seq] = cycle;
@@ -444,11 +443,13 @@ class hb_tb_ref_model;
     return dropped_at[write.seq];
   endfunction
 
-  function void line_error(bit [25:0] line, bit coherent, longint cycle = -1);
+  // An ownership error on a line drops every unanswered coherent write in
+  // the line, and everything ordered behind those.
+  function void line_error(bit [25:0] line, longint cycle = -1);
     hb_tb_write dropped_now[$];
     foreach (writes[index]) begin
       hb_tb_write write = writes[index];
-      if (write.responded || !write.has_effect() || write.coherent != coherent) continue;
+      if (write.responded || !write.has_effect() || !write.coherent) continue;
       if (!write.touches_line(line)) continue;
       write.err_lines.push_back(line);
       if (!write.dropped) begin
