@@ -37,6 +37,7 @@ class hb_tb_piece;
   int                  first_beat;
   int                  beats;
   bit           [25:0] line;
+  longint              w_last_cycle;  // W handshake of its last beat
   bit                  issued;
   bit                  errored;
   longint              aw_first;  // first cycle of its AWVALID
@@ -48,6 +49,7 @@ class hb_tb_piece;
     this.index = index;
     this.first_beat = first_beat;
     this.line = line;
+    w_last_cycle = -1;
     aw_first = -1;
     aw_cycle = -1;
     b_cycle = -1;

@@ -29,6 +29,14 @@ class hb_tb_scoreboard;
     port_order[write.port].push_back(write);
   endfunction
 
+  function void w_beat(hb_tb_write write, int beat, longint cycle);
+    if (!model.pieces.exists(write.seq)) return;
+    foreach (model.pieces[write.seq][index]) begin
+      hb_tb_piece piece = model.pieces[write.seq][index];
+      if (beat == piece.first_beat + piece.beats - 1) piece.w_last_cycle = cycle;
+    end
+  endfunction
+
   function void w_done(hb_tb_write write);
     model.data_done(write);
   endfunction
@@ -67,10 +75,12 @@ class hb_tb_scoreboard;
 
   // Every piece of a burst has committed or been dropped before its B. A
   // non-coherent piece commits at its WriteNoSnoop B. A coherent piece
-  // can only have committed while the bridge held its line.
+  // can only have committed while the bridge held its line, after its AW
+  // and its last W beat.
   function void check_pieces_done(hb_tb_write write, longint cycle);
     foreach (model.pieces[write.seq][index]) begin
       hb_tb_piece piece = model.pieces[write.seq][index];
+      longint ready = (piece.w_last_cycle > write.aw_cycle) ? piece.w_last_cycle : write.aw_cycle;
       if (!write.coherent) begin
         if (piece.issued && piece.b_cycle < 0)
           tb_fail($sformatf("B at cycle %0d while the WriteNoSnoop of %s is outstanding", cycle,
@@ -78,9 +88,10 @@ class hb_tb_scoreboard;
         if (!piece.issued && !write.dropped && !piece.empty())
           tb_fail($sformatf("B at cycle %0d before %s reached memory", cycle, piece.describe()));
       end else if (!write.dropped && !piece.empty() &&
-                   !ace.held_between(piece.line, write.aw_cycle, cycle)) begin
-        tb_fail($sformatf("B at cycle %0d for %s, whose line the bridge did not hold since the AW",
-                          cycle, piece.describe()));
+                   !ace.held_between(piece.line, ready, cycle)) begin
+        tb_fail($sformatf(
+                "B at cycle %0d for %s, whose line the bridge did not hold since its AW and last W beat",
+                cycle, piece.describe()));
       end
     end
   endfunction
@@ -88,10 +99,11 @@ class hb_tb_scoreboard;
   // WRITENOSNOOP DATA
   // A WriteNoSnoop is matched to its piece by line, strobes and data. It may
   // go out only once every piece of every older write of its stream has
-  // committed or been dropped, which for a non-coherent piece is its B and
-  // for a coherent one needs its line held in between. A device B already
-  // given settles the whole older write. The pieces of one burst are not
-  // ordered with each other.
+  // committed or been dropped. A non-coherent piece commits at its B. A
+  // coherent piece needs its last W beat in and its line held at some cycle
+  // after both its AW and that beat. A device B already given settles the
+  // whole older write. The pieces of one burst are not ordered with each
+  // other.
   function void wns_data(hb_tb_ace_txn txn);
     bit [63:0] mask = 0;
     bit [7:0] value[64];
@@ -132,14 +144,18 @@ class hb_tb_scoreboard;
       foreach (model.pieces[older.seq][other]) begin
         hb_tb_piece prior = model.pieces[older.seq][other];
         longint dropped = model.drop_cycle(older);
+        longint ready;
         if (prior.empty()) continue;
         if (!older.coherent && prior.b_cycle >= 0 && prior.b_cycle < piece.aw_first) continue;
         if (!prior.issued && dropped >= 0 && dropped < piece.aw_first) continue;
-        if (older.coherent && ace.held_between(prior.line, older.aw_cycle, piece.aw_first))
+        ready = (prior.w_last_cycle > older.aw_cycle) ? prior.w_last_cycle : older.aw_cycle;
+        if (older.coherent && prior.w_last_cycle >= 0 && prior.w_last_cycle < piece.aw_first &&
+            ace.held_between(prior.line, ready, piece.aw_first))
           continue;
         tb_fail($sformatf(
-                "WriteNoSnoop of %s raised AWVALID at cycle %0d before %s had committed (B at cycle %0d)",
-                piece.describe(), piece.aw_first, prior.describe(), prior.b_cycle));
+                "WriteNoSnoop of %s raised AWVALID at cycle %0d before %s had committed (last W at cycle %0d, B at cycle %0d)",
+                piece.describe(), piece.aw_first, prior.describe(), prior.w_last_cycle,
+                prior.b_cycle));
       end
     end
   endfunction
