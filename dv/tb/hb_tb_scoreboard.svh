@@ -21,10 +21,10 @@ class hb_tb_scoreboard;
   // The device agent reports the AW of a cycle before its B, so the entries
   // counted here still include one that a B of the same cycle frees.
   function void aw_seen(hb_tb_write write);
+    model.accept(write);
     if (port_order[write.port].size() >= TB_B_ENTRIES)
       tb_fail($sformatf("port %0d accepted an AW with all %0d B entries reserved: %s", write.port,
                         TB_B_ENTRIES, write.describe()));
-    model.accept(write);
     outstanding[write.port][write.id].push_back(write);
     port_order[write.port].push_back(write);
   endfunction
