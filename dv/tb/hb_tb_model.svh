@@ -28,8 +28,6 @@ class hb_tb_err_record;
   endfunction
 endclass
 
-typedef class hb_tb_ace_txn;
-
 // ONE LINE PIECE OF A DEVICE WRITE
 // A run of consecutive beats of one burst in one line. The WriteNoSnoop
 // fields are filled in for non-coherent pieces as the interconnect sees them.
@@ -39,7 +37,7 @@ class hb_tb_piece;
   int                  first_beat;
   int                  beats;
   bit           [25:0] line;
-  hb_tb_ace_txn        txn;
+  longint              w_last_cycle;  // W handshake of its last beat
   bit                  issued;
   bit                  errored;
   longint              aw_first;  // first cycle of its AWVALID
@@ -51,6 +49,7 @@ class hb_tb_piece;
     this.index = index;
     this.first_beat = first_beat;
     this.line = line;
+    w_last_cycle = -1;
     aw_first = -1;
     aw_cycle = -1;
     b_cycle = -1;
@@ -428,8 +427,7 @@ class hb_tb_ref_model;
     return older.port == younger.port && (older.strict || younger.strict || older.id == younger.id);
   endfunction
 
-  // An ownership or WriteNoSnoop error on a line drops every unanswered write
-  // of that kind in the line, and everything ordered behind those.
+  // DROPS
   function void drop(hb_tb_write write, longint cycle);
     write.dropped = 1;
     dropped_at[write.seq] = cycle;
@@ -447,11 +445,13 @@ class hb_tb_ref_model;
     return dropped_at[write.seq];
   endfunction
 
-  function void line_error(bit [25:0] line, bit coherent, longint cycle = -1);
+  // An ownership error on a line drops every unanswered coherent write in
+  // the line, and everything ordered behind those.
+  function void line_error(bit [25:0] line, longint cycle = -1);
     hb_tb_write dropped_now[$];
     foreach (writes[index]) begin
       hb_tb_write write = writes[index];
-      if (write.responded || !write.has_effect() || write.coherent != coherent) continue;
+      if (write.responded || !write.has_effect() || !write.coherent) continue;
       if (!write.touches_line(line)) continue;
       write.err_lines.push_back(line);
       if (!write.dropped) begin

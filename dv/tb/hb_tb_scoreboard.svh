@@ -8,11 +8,6 @@ class hb_tb_scoreboard;
   hb_tb_write     port_order [TB_PORTS][$];  // unanswered bursts in AW order
   int unsigned    resp_count [TB_PORTS][         4];
 
-  // B ENTRIES
-  // An AW taken in the cycle of a B handshake may use the entry that B
-  // frees, so an excess is judged once the cycle is over.
-  hb_tb_write     entry_excess[TB_PORTS];
-
   // WRITENOSNOOP STATISTICS
   longint         wns_matched;
   int             burst_overlap_max;
@@ -23,18 +18,23 @@ class hb_tb_scoreboard;
     ace.sb     = this;
   endfunction
 
-  function void settle_entries(int port, longint cycle);
-    if (entry_excess[port] == null || entry_excess[port].aw_cycle >= cycle) return;
-    tb_fail($sformatf("port %0d accepted an AW with all %0d B entries reserved: %s", port,
-                      hb_pkg::BQ_DEPTH, entry_excess[port].describe()));
-  endfunction
-
+  // The device agent reports the AW of a cycle before its B, so the entries
+  // counted here still include one that a B of the same cycle frees.
   function void aw_seen(hb_tb_write write);
-    settle_entries(write.port, write.aw_cycle);
     model.accept(write);
+    if (port_order[write.port].size() >= TB_B_ENTRIES)
+      tb_fail($sformatf("port %0d accepted an AW with all %0d B entries reserved: %s", write.port,
+                        TB_B_ENTRIES, write.describe()));
     outstanding[write.port][write.id].push_back(write);
     port_order[write.port].push_back(write);
-    if (port_order[write.port].size() > int'(hb_pkg::BQ_DEPTH)) entry_excess[write.port] = write;
+  endfunction
+
+  function void w_beat(hb_tb_write write, int beat, longint cycle);
+    if (!model.pieces.exists(write.seq)) return;
+    foreach (model.pieces[write.seq][index]) begin
+      hb_tb_piece piece = model.pieces[write.seq][index];
+      if (beat == piece.first_beat + piece.beats - 1) piece.w_last_cycle = cycle;
+    end
   endfunction
 
   function void w_done(hb_tb_write write);
@@ -53,9 +53,6 @@ class hb_tb_scoreboard;
       tb_fail($sformatf("B for %s ahead of the older %s", write.describe(),
                         port_order[port][0].describe()));
     void'(port_order[port].pop_front());
-    if (entry_excess[port] != null && entry_excess[port].aw_cycle == cycle)
-      entry_excess[port] = null;
-    settle_entries(port, cycle);
 
     if (!write.complete()) tb_fail($sformatf("B before the last W beat: %s", write.describe()));
     expected = model.expected_resp(write);
@@ -78,10 +75,12 @@ class hb_tb_scoreboard;
 
   // Every piece of a burst has committed or been dropped before its B. A
   // non-coherent piece commits at its WriteNoSnoop B. A coherent piece
-  // can only have committed while the bridge held its line.
+  // can only have committed while the bridge held its line, after its AW
+  // and its last W beat.
   function void check_pieces_done(hb_tb_write write, longint cycle);
     foreach (model.pieces[write.seq][index]) begin
       hb_tb_piece piece = model.pieces[write.seq][index];
+      longint ready = (piece.w_last_cycle > write.aw_cycle) ? piece.w_last_cycle : write.aw_cycle;
       if (!write.coherent) begin
         if (piece.issued && piece.b_cycle < 0)
           tb_fail($sformatf("B at cycle %0d while the WriteNoSnoop of %s is outstanding", cycle,
@@ -89,9 +88,10 @@ class hb_tb_scoreboard;
         if (!piece.issued && !write.dropped && !piece.empty())
           tb_fail($sformatf("B at cycle %0d before %s reached memory", cycle, piece.describe()));
       end else if (!write.dropped && !piece.empty() &&
-                   !ace.held_between(piece.line, write.aw_cycle, cycle)) begin
-        tb_fail($sformatf("B at cycle %0d for %s, whose line the bridge did not hold since the AW",
-                          cycle, piece.describe()));
+                   !ace.held_between(piece.line, ready, cycle)) begin
+        tb_fail($sformatf(
+                "B at cycle %0d for %s, whose line the bridge did not hold since its AW and last W beat",
+                cycle, piece.describe()));
       end
     end
   endfunction
@@ -99,10 +99,11 @@ class hb_tb_scoreboard;
   // WRITENOSNOOP DATA
   // A WriteNoSnoop is matched to its piece by line, strobes and data. It may
   // go out only once every piece of every older write of its stream has
-  // committed or been dropped, which for a non-coherent piece is its B and
-  // for a coherent one needs its line held in between. A device B already
-  // given settles the whole older write. The pieces of one burst are not
-  // ordered with each other.
+  // committed or been dropped. A non-coherent piece commits at its B. A
+  // coherent piece needs its last W beat in and its line held at some cycle
+  // after both its AW and that beat. A device B already given settles the
+  // whole older write. The pieces of one burst are not ordered with each
+  // other.
   function void wns_data(hb_tb_ace_txn txn);
     bit [63:0] mask = 0;
     bit [7:0] value[64];
@@ -124,7 +125,6 @@ class hb_tb_scoreboard;
               ));
     wns_matched++;
     write = piece.write;
-    piece.txn = txn;
     piece.issued = 1;
     piece.aw_first = txn.aw_first;
     piece.aw_cycle = txn.aw_cycle;
@@ -144,14 +144,18 @@ class hb_tb_scoreboard;
       foreach (model.pieces[older.seq][other]) begin
         hb_tb_piece prior = model.pieces[older.seq][other];
         longint dropped = model.drop_cycle(older);
+        longint ready;
         if (prior.empty()) continue;
         if (!older.coherent && prior.b_cycle >= 0 && prior.b_cycle < piece.aw_first) continue;
         if (!prior.issued && dropped >= 0 && dropped < piece.aw_first) continue;
-        if (older.coherent && ace.held_between(prior.line, older.aw_cycle, piece.aw_first))
+        ready = (prior.w_last_cycle > older.aw_cycle) ? prior.w_last_cycle : older.aw_cycle;
+        if (older.coherent && prior.w_last_cycle >= 0 && prior.w_last_cycle < piece.aw_first &&
+            ace.held_between(prior.line, ready, piece.aw_first))
           continue;
         tb_fail($sformatf(
-                "WriteNoSnoop of %s raised AWVALID at cycle %0d before %s had committed (B at cycle %0d)",
-                piece.describe(), piece.aw_first, prior.describe(), prior.b_cycle));
+                "WriteNoSnoop of %s raised AWVALID at cycle %0d before %s had committed (last W at cycle %0d, B at cycle %0d)",
+                piece.describe(), piece.aw_first, prior.describe(), prior.w_last_cycle,
+                prior.b_cycle));
       end
     end
   endfunction
@@ -197,7 +201,6 @@ class hb_tb_scoreboard;
     for (int port = 0; port < TB_PORTS; port++) begin
       for (int id = 0; id < TB_AXI_IDS; id++) outstanding[port][id].delete();
       port_order[port].delete();
-      entry_excess[port] = null;
     end
   endfunction
 
