@@ -296,6 +296,12 @@ Writes and errors
        error B, answers SLVERR and never lands, while the other IDs answer
        OKAY. A flag after the clear lands
      - passes, fails on the release 1.0 RTL
+   * - ``nc_admission_limit``
+     - six bursts on port 0, a coherent one third, against slow WriteNoSnoop
+       B responses. At each AW handshake the test counts the non-coherent
+       bursts still in flight by their last WriteNoSnoop B at the port and
+       fails when two were
+     - passes, fails on a planted limit compare in a copy
 
 The write scoreboard checks visibility order per burst. The pieces of one
 burst may become visible in any order, but each of them waits for every
@@ -985,6 +991,22 @@ Line buffer bench
    * - ``window_close``
      - a window close writes back that window's line only
      - passes
+   * - ``hold_back``
+     - a whole-line piece and a younger piece on bytes 8 to 23 of the same
+       line. The younger piece is placed after the older one commits and
+       merges into the line, with one ownership request and one WriteBack
+       after the younger piece commits
+     - passes, fails with the hold-back removed in a copy
+   * - ``hold_back_read_close``
+     - the same with a read that closes the line. The line is written back
+       before the waiting piece is placed, and it is requested and written
+       back twice
+     - passes, fails with the hold-back removed in a copy
+   * - ``hold_back_drain``
+     - a window close set before the line is owned, with a younger piece
+       waiting on the same bytes. One ownership request, and one WriteBack
+       after the waiting piece commits
+     - passes, fails with the drain's deferral removed in a copy
    * - ``own_error``
      - writes behind an ownership error never commit, no WriteBack
      - passes
