@@ -291,9 +291,11 @@ limit, B entries reserved at AW acceptance, the hold-back of a full line
 that a waiting write targets, and port timing against the clock tree's
 insertion delay. Rows R5-1 to R5-4 come from the release RTL, its known
 issues and its layout runs. Rows R5-5 to R5-9 come from working cases
-through the revised plan before any of it was built. Rows R5-10 onwards come
-from the soak, the layout runs and a reading of the revised RTL against the
-specification. The status column gives the result of the last run named in
+through the revised plan before any of it was built. Rows R5-10 to R5-17
+come from the soak, the layout runs and a reading of the revised RTL against
+the specification, and rows R5-18 to R5-23 from the third layout attempt, a
+second reading of every change since 1.0 (RTL, checkers, testbench and
+documents) and a run of the testbench at the layout's sizes. The status column gives the result of the last run named in
 the covering column.
 
 .. list-table::
@@ -439,7 +441,7 @@ the covering column.
      - Setup and hold are repaired once more after the antenna repair, with
        an incremental global route (``syn/grt_repair.tcl``).
      - ``make pnr``
-     - not yet exercised (the first attempt ran without it, and the second stopped in the repair before it)
+     - third attempt: setup +0.01 ns and hold +0.20 ns at the worse corner on global-route parasitics after the antenna repair and this repair
    * - R5-12
      - ``make synth`` timed the unplaced netlist with an ideal clock against
        ports timed to a virtual clock with the tree's insertion delay. Output
@@ -496,4 +498,81 @@ the covering column.
      - A global route with an overflow edge goes on to the detailed
        router, whose DRC count decides.
      - ``make pnr``
-     - the second attempt went on past global routing and stopped in legalization (README known issue 1)
+     - the third attempt's global route had no overflow (16.8% usage), and its detailed routing did not finish (README known issue 1)
+   * - R5-18
+     - In the second layout attempt the repair after global routing added
+       293 buffers, and legalization could not place one flop at 78%
+       utilization on the 1,800 um die.
+     - major (sign-off)
+     - The die is 2,200 um (about 51% with the macros) and the placement
+       density 0.62, which leaves free sites near every net for repair.
+     - ``make pnr``
+     - third attempt: every cell placed after that repair (77,207 cells, largest move 2.9 um), and detailed routing did not finish (README known issue 1)
+   * - R5-19
+     - The bound checkers tested the admission limit against the ingress's
+       own count of non-coherent bursts, so a count that fell too early or
+       stuck was not caught, and the WriteNoSnoop order only as the line
+       buffer following the tracker's ready status. No top-level test
+       checked the limit at the port.
+     - minor (verification)
+     - The burst order checker counts non-coherent bursts from the AW
+       handshake and asserts that no AW is taken at the limit, and that a
+       WriteNoSnoop leaves only once every piece of the older bursts of its
+       stream has retired. The test ``nc_admission_limit`` counts the bursts
+       in flight at the port.
+     - ``hb_burst_order_checker`` in every top-level test,
+       ``nc_admission_limit``
+     - passes (``make test``). The new assertions fire on a planted
+       admission count fault and a planted tracker ready fault, and the
+       test on a planted limit compare, each applied to a copy
+   * - R5-20
+     - Four top-level tests were weaker than their names. One took the
+       number of B entries from the design's own constant, the strict flag
+       of another shared the failed burst's ID so that the strict rule was
+       never needed, a third only printed when its case did not form, and
+       the RACK monitor could end having checked nothing.
+     - minor (verification)
+     - The B entry count is the spec's (write trackers plus 8), the flag
+       has its own ID, a case that does not form fails, and the RACK
+       monitor fails when it checked no request.
+     - ``drop_flag_after_error_b``, ``nc_strict_flag_multi_piece``,
+       ``full_line_waiting_write_read``, ``bready_low_isolation``
+     - passes (``make test``). The first two fail on a planted B entry
+       depth and a planted strict term fault, each applied to a copy
+   * - R5-21
+     - The line buffer unit tests of the hold-back were not in the
+       regression list, and the drain's deferred close had no unit test.
+     - minor (verification)
+     - Both tests are listed, and ``hold_back_drain`` checks that a window
+       close waits for the piece that hits the line.
+     - ``hold_back``, ``hold_back_read_close``, ``hold_back_drain`` (line
+       buffer unit bench)
+     - passes (``make test``). Each fails with the hold-back or the
+       deferral removed in a copy
+   * - R5-22
+     - The specification and the notes disagreed with the RTL in five more
+       places: a WriteNoSnoop during a drain can find the W beats of up to
+       six issued WriteBacks (not four) while W is stalled, the decode stage
+       never holds a burst for the admission limit, a tracker entry keeps
+       neither the coherent bit nor the strobes, coherent pieces of one
+       burst commit in burst order (not address order), and the drain's
+       window close does not override a waiting coherent piece.
+     - minor (specification)
+     - The text states what the RTL does.
+     - reading of the documents against the RTL, with the existing tests
+       of each rule
+     - text corrected
+   * - R5-23
+     - Built at the layout's reduced sizes, 63 top-level runs failed. Two
+       testbench assumptions of the full size caused the random failures:
+       the CPU check learnt a burst's data only once all its beats were in,
+       while a piece may be visible earlier, and read IDs 4 to 7 were drawn
+       for 2-bit ports. The other tests need more lines, trackers, windows
+       or IDs than that build has.
+     - minor (verification)
+     - The CPU check learns each piece once its beats are in, read IDs fold
+       into the port's width, and a test that cannot apply to the build's
+       sizes prints a skip with its reason, which counts as a failure at
+       full size.
+     - ``make test TB_SIZE=reduced``
+     - passes: 141 runs pass and 39 skip with their reasons, none fail

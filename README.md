@@ -1,6 +1,6 @@
 # Holmfirth-IOCB
 
-Holmfirth-IOCB is an I/O-coherent bridge with strictly ordered writes, which joins two 64-bit AXI4 device ports to a 128-bit port on a subset of AMBA ACE for a quad-core cluster's shared L2. This tree is release 1.0 with the changes listed under "Changes since 1.0", on the way to release 1.1, which is not signed off yet. It contains the RTL, the testbench with its reference model and unit benches, the formal harnesses, the Murphi protocol models, the lint, synthesis and layout flow scripts, the specification in `doc/` and the C register header.
+Holmfirth-IOCB is an I/O-coherent bridge with strictly ordered writes, which joins two 64-bit AXI4 device ports to a 128-bit port on a subset of AMBA ACE for a quad-core cluster's shared L2. This tree is release 1.1. It missed the layout sign-off: `make pnr` has no routed result, so `make gate` has not run on a routed netlist (known issues 1 and 2). It contains the RTL, the testbench with its reference model and unit benches, the formal harnesses, the Murphi protocol models, the lint, synthesis and layout flow scripts, the specification in `doc/` and the C register header.
 
 Each write takes a 64-byte line buffer, gains Unique ownership of its line without waiting for older writes, and becomes visible only when every older write of its ordering stream has committed. Address windows, ordering modes and port enables are changed under live traffic through shadow registers and an apply sequence that stops only the affected ports.
 
@@ -60,6 +60,10 @@ Each write takes a 64-byte line buffer, gains Unique ownership of its line witho
 - The line buffer's write request valid is named `lb_ace_wr_valid_s0`, because it is an AND of two flops rather than a flop. The drain flag is `reg_all_drain_q` at every unit, and the write request classes are named in the line buffer package. An always-true term left the ingress decode condition.
 - `make synth` times the unplaced netlist with the clock tree's insertion delay on the bridge's clock, so port paths are no longer optimistic by the whole tree. The layout repairs setup and hold once more after its antenna repair and lets a global route with an overflow edge go on to the detailed router.
 - The burst order checker counts each burst's pieces from its AW and holds its B until every one of them is placed and retired, and the ingress checker asserts the admission limit at decode. The gate-level checks take the reduced AXI ID width, flatten the hierarchical netlist of the layout build and also check that every valid and ready is low in reset.
+- A second reading of every change since 1.0 (RTL, checkers, testbench, documents) found no RTL fault. It corrected comments, removed an unused type, named two literal widths, and brought the specification and the notes to the RTL in five places: a WriteNoSnoop in a drain can find up to six issued WriteBacks' W beats while W is stalled, decode never holds a burst for the admission limit, a tracker entry keeps neither the coherent bit nor strobes, coherent pieces of a burst commit in burst order, and the drain's window close waits for a coherent piece that hits the line. Elaborated at the reduced sizes, the RTL before and after these edits gives the same netlist apart from source-line attributes (Yosys, outside the project's targets).
+- The burst order checker now counts non-coherent bursts in flight itself and asserts that no AW is taken at the limit, and that a WriteNoSnoop leaves only once every piece of the older bursts of its stream has retired. The test `nc_admission_limit` checks the limit at the port. Four tests were strengthened (the B entry count is the specification's, the strict flag has its own ID, a case that does not form fails, the RACK monitor fails when it checked nothing), and the line buffer unit tests of the hold-back, with a new one for the drain's deferred close, are in the regression list.
+- The top-level testbench builds and runs at the layout's reduced sizes (`make test TB_SIZE=reduced`). The CPU check learns a write piece by piece, IDs fold into the port's ID width, and a test that needs more than that build has prints a skip with its reason, which counts as a failure at full size.
+- The layout die is 2,200 um with a placement density of 0.62, to leave room for the repair after global routing.
 - New tests for per-burst order, reverse piece B order, WriteNoSnoop errors within a burst, B entries and a flag behind an error B, BREADY held low for 5,000 cycles (with and without a reset), the apply chains of the budget, long non-coherent bursts at an apply, and a drain that meets a coherent write waiting on a line of a changing window (with and without a read of the line). `make soak` also runs `apply_bound_random` on seeds 1 to 100.
 
 ## Layout
@@ -82,6 +86,7 @@ Each write takes a 64-byte line buffer, gains Unique ownership of its line witho
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the design, at full and at the reduced layout sizes |
 | `make elab` | Yosys reads the design and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | builds the top-level and unit testbenches and runs `dv/tests/cases/regression.list` |
+| `make test TB_SIZE=reduced` | builds the top-level testbench at the layout's reduced sizes in `build/tb_reduced` and runs the top-level lines of the regression list on it, a test that needs more than that build has reports a skip with its reason |
 | `make formal` | SymbiYosys proofs of ordering, exclusive ownership, exactly-once delivery and response bounds, at reduced sizes set by the size defines |
 | `make coverage` | line, branch and cover-point coverage of the regression (after `make test`), target 90% |
 | `make mutants` | applies each planted test bug to a copy and runs its tests (after `make test`) |
@@ -91,32 +96,33 @@ Each write takes a 64-byte line buffer, gains Unique ownership of its line witho
 | `make pnr` | OpenROAD flow layout at the reduced sizes, then `syn/pnr_report.sh` prints routing, DRC, slack at both corners and area by unit, failing on a missing or unparsed report (outside CI, several hours, see known issue 1) |
 | `make gate` | gate-level checks of the layout build: reset from X in Icarus with every control output known, and `smoke` on the netlist in Verilator (outside CI, after `make pnr` or with `GATE_NETLIST`) |
 
-The test command is `make test`. CI runs `.ci/run`, which installs what is missing and runs lint, elab, test, formal, coverage and mutants. The whole run took 45 minutes on 8 cores shared with a soak, a synthesis and a layout (test 573 s, formal 376 s, mutants 1,725 s). Rumur is installed with `apt-get install rumur` for `make model`.
+The test command is `make test`. CI runs `.ci/run`, which installs what is missing and runs lint, elab, test, formal, coverage and mutants. The whole run took 67 minutes on 8 cores shared with a soak, the gate-level checks and a layout (lint 11 s, elab 14 s, test 721 s, formal 337 s, coverage 16 s, mutants 2,933 s). Rumur is installed with `apt-get install rumur` for `make model`.
 
-The full-size bridge is synthesized and timed by `make synth` only. `make pnr` lays it out at reduced sizes (`HB_SIZE=reduced` in `syn/config.mk`: 4 line buffers, 4 write trackers, 4 address windows and 4 read reorder slots). That build also sets 2-bit AXI IDs (`HB_AXI_ID_W=2`) and an 8-beat W buffer (`HB_WBUF_DEPTH=8`), keeps every other port width and all 12 SRAM macros, and comes to 61,550 cells after synthesis (12 of them the macros), above the 40,000 the flow lays out comfortably (known issue 3).
+The full-size bridge is synthesized and timed by `make synth` only. `make pnr` lays it out at reduced sizes (`HB_SIZE=reduced` in `syn/config.mk`: 4 line buffers, 4 write trackers, 4 address windows and 4 read reorder slots). That build also sets 2-bit AXI IDs (`HB_AXI_ID_W=2`) and an 8-beat W buffer (`HB_WBUF_DEPTH=8`), keeps every other port width and all 12 SRAM macros, and comes to 61,066 cells after synthesis (12 of them the macros), above the 40,000 the flow lays out comfortably (known issue 3).
 
 ## Measured results
 
-Figures from the runs on this tree (`.ci/run` on a clean clone with an empty HOME, and the other targets in separate worktrees of the same RTL) unless a row says otherwise. Synthesis timing comes from the unplaced netlist, so it is optimistic.
+Figures from the runs of release 1.1, each on a clean clone with an empty HOME. `.ci/run`, `make soak`, `make test TB_SIZE=reduced` and `make gate` ran on the release tree. `make synth` and `make model` ran on a tree that differs from it only in the layout's die and density lines, the testbench and the documents, and `make pnr` on a tree whose RTL Yosys elaborates at the reduced sizes into the same netlist as the release RTL, apart from source-line attributes (the release edits there are comments, an unused type and two literal widths). Synthesis timing comes from the unplaced netlist, so it is optimistic.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
 | write throughput, full-line strictly ordered writes on both ports, 40-cycle ownership | at least 1.152 GB/s (90% of 1.28 GB/s) | 1.280 GB/s (100%) | `make test` (`throughput`) |
 | ReadOnce gain on a read that hits no pending write | at most 6 cycles | 6 idle, 6 with writes on the other port, 6 for same-line reads from both ports | `make test` (`read_latency`, `read_same_line_both_ports`) |
 | apply time under full write traffic, directed cases | at most 256 cycles, plus the allowance for a longer burst | 64 to 237 cycles. 190 and 167 for the budget's non-coherent chain in a window flipping with 26 held lines, 128 and 233 for a full line with a waiting write (with a read waiting too), 191 and 197 for a drain that meets a coherent write waiting on a line of the changing window, 234 and 237 with a read of that line waiting too, 104 with a 64-beat coherent burst accepted just before, 137 and 314 with 64-beat and 256-beat non-coherent bursts (bounds 324 and 612). With the line's first ownership 80 cycles slower than the 40 the target assumes, the read case took 309 cycles, which the test reports without a bound | `make test` (`apply_time`, `coherent_to_noncoherent_swap`, `apply_nc_chain_flip`, `full_line_waiting_write_apply`, `full_line_waiting_write_read`, `apply_drain_waiting_write`, `apply_drain_waiting_write_read`, `nc_long_burst_apply`) |
-| apply time under the target's conditions, random traffic mixes | at most 256 cycles, plus the allowance for a longer burst | seeds 1 to 8: longest apply per seed 121 to 232 cycles. Seeds 1 to 100: every seed within its bound, longest apply 247 cycles (seeds 70 and 83, at 265 before the drain change, now 215 and 163) | `make test` (`apply_bound_random`, seeds 1 to 8), `make soak` (seeds 1 to 100) |
+| apply time under the target's conditions, random traffic mixes | at most 256 cycles, plus the allowance for a longer burst | seeds 1 to 8: longest apply per seed 121 to 232 cycles. Seeds 1 to 100: every seed within its bound, longest apply 247 cycles (seed 20). Seeds 70 and 83, at 265 before the drain change, take 215 and 163 | `make test` (`apply_bound_random`, seeds 1 to 8), `make soak` (seeds 1 to 100) |
 | apply time with backpressure (outside the target's conditions) | none | longest 77 to 167 cycles (`reconfig_random`), up to 1,020 cycles (`system_random` in `make test`), 1,237 (`hunt_combined`), up to 2,000 cycles per seed in `make soak` | `make test`, `make soak` |
 | snoop CR after the AC handshake | at most 4 cycles | 2 cycles | `make test` (coherence tests), `make formal` (`cr_bound`) |
-| regression | every run passes | 224 of 224 runs pass, no known failure listed | `make test` |
-| system test soak | every seed passes | `system_random` seeds 1 to 200 and `apply_bound_random` seeds 1 to 100: all 300 pass, on this tree's RTL and testbench before the gate-level script change (which sets the testbench's ID width from the size define, 4 bits at full size as before). The same 300 runs also passed on the tree with the drain change and without the review items | `make soak` |
-| formal proofs | every property proved | 69 of 69 in 376 s: tracker ordering over bursts, exactly once, drop, placement, progress and the retire report (9, each unbounded at 4 entries and to depth 10 at full size, 18 results), CR bound (2, unbounded at 4 lines), apply bound (2, unbounded by k-induction at 2 windows), epoch switch only with the changing windows' lines closed and the affected ports idle (2, unbounded at 2 windows), unknown class-0 R and B IDs at reduced sizes (4, unbounded at 4 lines), exclusive ownership, WriteBack only from owned lines, no WriteBack of a taken line and the CR bound per line with 9 strengthening invariants (13, each unbounded by k-induction at 2 and at 4 lines, 26 results), a second fill after a snoop and its WriteBack (2 covers, reached), one B per AW in AW order per port, no B while a piece of its burst is live, B entries per burst, W beats consumed once and the decode table per burst (8, depth 16 at 4 entries and 2 lines) and 5 covers that reach those checks | `make formal` |
+| regression | every run passes | 228 of 228 runs pass, no known failure listed | `make test` |
+| regression at the layout's reduced sizes | none set | 141 runs pass, 39 skip with their reasons (known issue 21), none fail | `make test TB_SIZE=reduced` |
+| system test soak | every seed passes | `system_random` seeds 1 to 200 and `apply_bound_random` seeds 1 to 100: all 300 pass. The run was split in two invocations of the target on one build (seeds 1 to 81 of `system_random`, then the rest), to give it more parallel runs once the CI run had finished | `make soak` |
+| formal proofs | every property proved | 69 of 69 in 337 s: tracker ordering over bursts, exactly once, drop, placement, progress and the retire report (9, each unbounded at 4 entries and to depth 10 at full size, 18 results), CR bound (2, unbounded at 4 lines), apply bound (2, unbounded by k-induction at 2 windows), epoch switch only with the changing windows' lines closed and the affected ports idle (2, unbounded at 2 windows), unknown class-0 R and B IDs at reduced sizes (4, unbounded at 4 lines), exclusive ownership, WriteBack only from owned lines, no WriteBack of a taken line and the CR bound per line with 9 strengthening invariants (13, each unbounded by k-induction at 2 and at 4 lines, 26 results), a second fill after a snoop and its WriteBack (2 covers, reached), one B per AW in AW order per port, no B while a piece of its burst is live, B entries per burst, W beats consumed once and the decode table per burst (8, depth 16 at 4 entries and 2 lines) and 5 covers that reach those checks | `make formal` |
 | line and branch coverage of `rtl/` | at least 90% | 99.6% of lines (2,026 of 2,034), 98.6% of branches (3,180 of 3,224), exclusions with reasons, 1 cover point not reached (known issue 4) | `make coverage` |
-| planted test bugs | every row killed, at most two waived | 34 rows: 32 killed, 2 waived as equivalent with their reasons (m16, m33). m38 and m39, drawn to replace the rows of the removed FIFO flush input, are among the killed | `make mutants` |
-| protocol models | no error within five minutes | not run on this tree (the models did not change). On the tree before the drain change: message model at two streams and four lines, a stream's second piece may join the first piece's burst, 911,598 states, no error, 112 s. Pipeline model with a two-piece burst and per-burst B entries, 97,887 states, no error, 84 s | `make model` |
+| planted test bugs | every row killed, at most two waived | 34 rows: 32 killed, 2 waived as equivalent with their reasons (m16, m33), none timed out or left unbuilt. m38 and m39, drawn to replace the rows of the removed FIFO flush input, are among the killed | `make mutants` |
+| protocol models | no error within five minutes | message model at two streams and four lines, a stream's second piece may join the first piece's burst: 911,598 states, no error, 94 s. Pipeline model with a two-piece burst and per-burst B entries: 97,887 states, no error, 55 s | `make model` |
 | setup slack at 12.5 ns, slow corner, unplaced | at least 0 ns | +0.603 ns, TNS 0, with the bridge's clock at the late insertion delay (2.086 ns), which also times the outputs (ports +4.667 ns). Input paths with the clock at the early figure (0.903 ns): +2.735 ns. Worst path from a tracker entry to the line buffer's ownership request ring, 34 logic levels | `make synth` |
 | cells and area, full size | none set | 305,579 cells, 5.80 mm2 (line buffer 153,746 cells, ingress 46,816, registers 34,578, tracker 31,517, read path 26,274, ACE engine 9,344, snoop 3,281, RAM macros 1.16 mm2) | `make synth` |
-| layout at reduced sizes | every net routed, no DRC violation, no negative slack at either corner | missed after two attempts, no routed result (known issue 1). Best figures: clock spread 0.52 ns (slow) and 0.48 ns (fast) at the clock tree (first attempt; 0.71 and 0.63 ns in the second), setup +0.19 ns and hold +0.20 ns after the clock tree on placement parasitics (first attempt; +0.03 and +0.20 ns in the second), global routing with no overflow and 30.4% usage (first attempt; one overflow edge in the second). After antenna repair on global-route parasitics the first attempt had setup -0.67 ns and hold -0.49 ns at the slow corner, and its detailed routing reached 10% of the first pass with no violation. The second attempt, on the tree before the drain change and the review items, stopped in legalization after the repair that follows global routing | `make pnr` |
-| gate-level, synthesized netlist of the layout build | every control output known after reset from X, one top-level test passes | passes on the synthesized netlist of the second layout attempt (tree before the drain change and the review items): every control output known after reset from X in Icarus and every valid and ready low in reset, `smoke` on the flattened netlist in Verilator with flops starting at 1, memory compared with the reference model. Not run on a routed netlist, for there is none (known issue 2) | `make gate` (with `GATE_NETLIST` set to the synthesis result of `make pnr`) |
+| layout at reduced sizes | every net routed, no DRC violation, no negative slack at either corner | missed after three attempts, no routed result (known issue 1). Third attempt, on a 2,200 um die: clock insertion 1.669 to 2.420 ns (slow) and 0.978 to 1.633 ns (fast), setup +0.01 ns and hold +0.20 ns after the clock tree repair, global routing with no overflow at 16.8% usage, setup +0.01 ns and hold +0.20 ns at the worse corner on global-route parasitics after the antenna repair and the second repair, one antenna violation left to the detailed router. Detailed routing had 78,486 violations after its first pass and 50,908 after its second (of up to 64), and was stopped in its third pass after about two hours and fifteen minutes of routing. Best clock spread remains the first attempt's 0.52 ns (slow) and 0.48 ns (fast) on the 1,800 um die | `make pnr` |
+| gate-level, netlists of the layout build | every control output known after reset from X, one top-level test passes | passes on two netlists of the third layout attempt: the netlist written from its database after global routing by OpenROAD `write_verilog` outside the project's targets (placed, with the clock tree and every repair buffer, 77,207 cells) and its synthesized netlist. On each, every control output is known after reset from X in Icarus and every valid and ready is low in reset, and `smoke` passes on the flattened netlist in Verilator with flops starting at 1, memory compared with the reference model (938 s and 777 s). Not run on a routed netlist, for there is none (known issue 2) | `make gate` (with `GATE_NETLIST` set to each netlist) |
 
 ## Known issues
 
@@ -124,9 +130,9 @@ Every item below is a gap that the tests, the checks or a review found and that 
 
 | # | issue | reason and state |
 |---|---|---|
-| 1 | The layout (`make pnr`) has no routed result after two attempts with the ports timed against the clock tree's insertion delay. Second attempt (on the tree before the drain change and the review items): clock insertion 1.459 to 2.166 ns (slow) and 0.815 to 1.446 ns (fast), setup +0.03 ns and hold +0.20 ns after repair on placement parasitics, then one Metal5 edge over capacity after global routing (31.2% usage). Resumed with the overflow allowed, the repair after global routing added 293 buffers, and legalization then failed to place one flop (`u_snoop/cd_word_q[36]`, DPL-0036). First attempt (tree before the B entry change): clock spread 0.52 ns and 0.48 ns, global routing with no overflow, setup -0.67 ns and hold -0.49 ns at the slow corner after antenna repair, detailed routing stopped at 10% of its first pass. | The layout build is 61,550 cells on a 1,800 um die at 78% utilization after the clock tree, which leaves legalization little room for the repair buffers (item 3). The repair after antenna repair (`syn/grt_repair.tcl`) has not yet run, because neither attempt reached it. There is no DRC count, no routed slack and no routed netlist. |
-| 2 | The gate-level checks have not run on a routed netlist. | There is none (item 1). On the synthesized netlist of the second attempt's build, `make gate` passes: every control output known after reset from X in Icarus, every valid and ready low in reset, and `smoke` in Verilator with its memory check. |
-| 3 | The layout build is 61,550 cells, above the 40,000 the flow lays out comfortably. | In the first attempt's build the ingress was 22,142 cells at the reduced sizes, mostly four window decoders (about 1,979 cells each) and two W buffers (about 1,670 cells each) that the size defines do not shrink further. |
+| 1 | The layout (`make pnr`) has no routed result after three attempts. | Third attempt (2,200 um die, placement density 0.62): 77,207 cells after repair, clock insertion 1.669 to 2.420 ns (slow) and 0.978 to 1.633 ns (fast), setup +0.01 ns and hold +0.20 ns after the clock tree repair, global routing with no overflow (16.8% usage), and setup +0.01 ns and hold +0.20 ns at the worse corner on global-route parasitics after the antenna repair and the repair that follows it (`syn/grt_repair.tcl`). Detailed routing had 78,486 violations after its first pass and 50,908 after its second (of up to 64), and was stopped in its third pass after about two hours and fifteen minutes of routing. There is no DRC count, no routed slack and no routed netlist. The second attempt (1,800 um die) stopped in legalization after the repair that follows global routing, and the first reached 10% of the detailed router's first pass with setup -0.67 ns and hold -0.49 ns after antenna repair. |
+| 2 | The gate-level checks have not run on a routed netlist. | There is none (item 1). On the third attempt's netlist after global routing and on its synthesized netlist, `make gate` passes: every control output known after reset from X in Icarus, every valid and ready low in reset, and `smoke` in Verilator with its memory check. |
+| 3 | The layout build is 61,066 cells after synthesis, above the 40,000 the flow lays out comfortably. | In the first attempt's build the ingress was 22,142 cells at the reduced sizes, mostly four window decoders (about 1,979 cells each) and two W buffers (about 1,670 cells each) that the size defines do not shrink further. The requirements allow a unit-by-unit layout past 40,000 cells, which has not been set up. |
 | 4 | One test-plan cover point, `evict_alloc_c`, is not reached (`make coverage`). | It is argued unreachable by legal stimulus: an apply changes a window's enable, range or coherent bit only once no line of that window is held and the affected ports are idle, which `hb_apply_close` proves for the apply sequencer. The other steps of the argument are not proved. Listed in `dv/tests/cases/known_failures.list`. |
 | 5 | The line buffer is the largest unit (see `make synth` in the results). | Most of it is the per-line state and the 32-line broadcast of retire, word and snoop events. |
 | 6 | `system_random` and `reconfig_random` see applies of up to 2,000 and 167 cycles. | Both run with backpressure on the ACE channels, outside the conditions of the 256-cycle target, and report their longest apply. |
@@ -141,9 +147,10 @@ Every item below is a gap that the tests, the checks or a review found and that 
 | 15 | The testbench's RACK monitor checks `RACK_BOUND` only for responses with no AC handshake before their RACK. | The interface gives the bound for that case only. `hb_rack_bound_checker` asserts the RTL's own bound, NUM_TRK + 4 cycles plus one per AC handshake, in every test. |
 | 16 | The pipeline model leaves out WriteNoSnoop, the admission limit and a drop that spares the other pieces of its burst, and the message model checks that drop rule for ownership errors only. | Free piece spans and longer bursts took the pipeline model past its state budget. See the protocol models document. |
 | 17 | `bready_low_reset` stops the CPU agents before its reset. | The interconnect model drops snoops pending at reset, so a CPU access waiting on one would never end. |
-| 18 | The burst order checker takes the decode-full flag and the admission count from RTL registers for its AWREADY assertion. | The other terms of that assertion are modelled from the ports. |
+| 18 | The burst order checker takes the decode-full flag from an RTL register for its AWREADY assertion. | The other terms of that assertion, the count of non-coherent bursts in flight included, are modelled from the ports and the tracker's placements and retires. |
 | 19 | The SDC gives the port clock one early and one late latency for both corners and both analyses. | The early figure is the fast corner's smallest insertion delay and the late figure the slow corner's largest, so no port check is optimistic, but input hold at the slow corner, output hold at the fast corner and output setup at the slow corner are over-constrained by about 0.6 to 0.7 ns. A -min or -max pair would select the analysis rather than the corner and leave slow-corner output hold optimistic. Per-corner figures would need a separate SDC per corner, which the flow's single SDC does not give. |
 | 20 | The eviction hold-back mask is formed in the same cycle from the two offered pieces and the 32 line tags, and it feeds the WriteBack pick, the low-water pick and the merge decision. | `make synth` gives that allocation path family +1.15 ns at the slow corner before placement. Registering the mask would let a piece offered in the cycle a line becomes full see the line written back under it, which the apply budget counts on not happening. |
-| 21 | The top-level testbench assumes the full size. | Built at the layout's reduced sizes with the RTL or with the synthesized netlist, 60 of the 175 top-level runs of the regression list and 37 of 50 further `system_random` seeds fail, with the same message on both (for example a CPU load that reads data no write stored). A triage of the `system_random` seeds found two testbench assumptions and no RTL fault. With an 8-beat W buffer the rest of a burst can wait for a line buffer while its first piece is already visible, as the specification allows, and the CPU check learns a burst's data only once all its beats are in (the device-read check already handles this case). The test also draws read IDs 4 to 7, which a 2-bit ID port truncates, so the logged error record names another ID. With a 16-beat W buffer and 4-bit IDs every failing seed of that triage passes. The other failing tests at reduced sizes were not analysed. The full-size bridge passes every run of the regression and the soak. |
+| 21 | At the layout's reduced sizes 39 of the 180 top-level runs of the regression list skip (20 tests). | `make test TB_SIZE=reduced`: 141 pass, 39 skip, none fail. The skipped tests need more than that build has: the apply and throughput figures count on 32 lines, some tests hold more lines, trackers, read slots, windows or distinct IDs than exist, and `reset_mid_apply` expects the full-size `LIMITS` reset value, which the specification gives for the full size only. The verification plan lists each with its reason. The two testbench assumptions found earlier (the CPU check learnt a burst only once all its beats were in, and read IDs 4 to 7 were drawn for 2-bit ports) are fixed, and no RTL fault was found at these sizes. The full-size bridge passes every run of the regression and the soak. |
 | 22 | slang stops on the testbench at `tb_top.sv`, where the upset test forces a value outside the apply state enum into the state register without a cast. | CI lints the design and its checkers with slang and builds the testbench with Verilator, which accepts it. |
-| 23 | Release 1.1 is not signed off. | `make pnr` has no routed result (item 1), so `make gate` has not run on a routed netlist. `make model` was not run on this tree (the models did not change since its last run). |
+| 23 | Release 1.1 missed the layout sign-off. | `make pnr` has no routed result (item 1), so `make gate` has not run on a routed netlist (item 2). Every other check of the release ran on its tree and passed. |
+| 24 | The testbench's own checks do not see the commit order of coherent writes of one stream when the stream links them only through a strict write of another ID. | A planted fault that released a write's ordering once the older write's line was owned passed every testbench check in `system_random`, `random_mix`, `apply_bound_random` and `nc_long_burst_apply`, and only the bound assertions `wns_after_older_bursts_a` and `retire_in_order_a` fired. The testbench sees a coherent commit only through the CPU's view of the line, and the scoreboard carries stream order through a strict write only for WriteNoSnoop. An earliest-commit bound carried along the stream would close it. |
