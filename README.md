@@ -121,7 +121,7 @@ Figures from the runs of release 1.1, each on a clean clone with an empty HOME. 
 | protocol models | no error within five minutes | message model at two streams and four lines, a stream's second piece may join the first piece's burst: 911,598 states, no error, 94 s. Pipeline model with a two-piece burst and per-burst B entries: 97,887 states, no error, 55 s | `make model` |
 | setup slack at 12.5 ns, slow corner, unplaced | at least 0 ns | +0.603 ns, TNS 0, with the bridge's clock at the late insertion delay (2.086 ns), which also times the outputs (ports +4.667 ns). Input paths with the clock at the early figure (0.903 ns): +2.735 ns. Worst path from a tracker entry to the line buffer's ownership request ring, 34 logic levels | `make synth` |
 | cells and area, full size | none set | 305,579 cells, 5.80 mm2 (line buffer 153,746 cells, ingress 46,816, registers 34,578, tracker 31,517, read path 26,274, ACE engine 9,344, snoop 3,281, RAM macros 1.16 mm2) | `make synth` |
-| layout at reduced sizes | every net routed, no DRC violation, no negative slack at either corner | missed after three attempts, no routed result (known issue 1). Third attempt, on a 2,200 um die: clock insertion 1.669 to 2.420 ns (slow) and 0.978 to 1.633 ns (fast), setup +0.01 ns and hold +0.20 ns after the clock tree repair, global routing with no overflow at 16.8% usage, setup +0.01 ns and hold +0.20 ns at the worse corner on global-route parasitics after the antenna repair and the second repair, one antenna violation left to the detailed router. Detailed routing had 78,486 violations after its first pass and 50,908 after its second (of up to 64), and was stopped in its third pass after about two hours and fifteen minutes of routing. Best clock spread remains the first attempt's 0.52 ns (slow) and 0.48 ns (fast) on the 1,800 um die | `make pnr` |
+| layout at reduced sizes | every net routed, no DRC violation, no negative slack at either corner | missed after three attempts, no routed result (known issue 1). Third attempt, on a 2,200 um die: clock insertion 1.669 to 2.420 ns (slow) and 0.978 to 1.633 ns (fast), setup +0.01 ns and hold +0.20 ns after the clock tree repair, global routing with no overflow at 16.8% usage, setup +0.01 ns and hold +0.20 ns at the worse corner on global-route parasitics after the antenna repair and the second repair, one antenna violation left to the detailed router. Detailed routing had 78,486 violations after its first pass and 50,908 after its second (of up to 64), and was stopped in its third pass after about two hours and ten minutes of routing. Best clock spread remains the first attempt's 0.52 ns (slow) and 0.48 ns (fast) on the 1,800 um die | `make pnr` |
 | gate-level, netlists of the layout build | every control output known after reset from X, one top-level test passes | passes on two netlists of the third layout attempt: the netlist written from its database after global routing by OpenROAD `write_verilog` outside the project's targets (placed, with the clock tree and every repair buffer, 77,207 cells) and its synthesized netlist. On each, every control output is known after reset from X in Icarus and every valid and ready is low in reset, and `smoke` passes on the flattened netlist in Verilator with flops starting at 1, memory compared with the reference model (938 s and 777 s). Not run on a routed netlist, for there is none (known issue 2) | `make gate` (with `GATE_NETLIST` set to each netlist) |
 
 ## Known issues
@@ -130,7 +130,7 @@ Every item below is a gap that the tests, the checks or a review found and that 
 
 | # | issue | reason and state |
 |---|---|---|
-| 1 | The layout (`make pnr`) has no routed result after three attempts. | Third attempt (2,200 um die, placement density 0.62): 77,207 cells after repair, clock insertion 1.669 to 2.420 ns (slow) and 0.978 to 1.633 ns (fast), setup +0.01 ns and hold +0.20 ns after the clock tree repair, global routing with no overflow (16.8% usage), and setup +0.01 ns and hold +0.20 ns at the worse corner on global-route parasitics after the antenna repair and the repair that follows it (`syn/grt_repair.tcl`). Detailed routing had 78,486 violations after its first pass and 50,908 after its second (of up to 64), and was stopped in its third pass after about two hours and fifteen minutes of routing. There is no DRC count, no routed slack and no routed netlist. The second attempt (1,800 um die) stopped in legalization after the repair that follows global routing, and the first reached 10% of the detailed router's first pass with setup -0.67 ns and hold -0.49 ns after antenna repair. |
+| 1 | The layout (`make pnr`) has no routed result after three attempts. | Third attempt (2,200 um die, placement density 0.62): 77,207 cells after repair, clock insertion 1.669 to 2.420 ns (slow) and 0.978 to 1.633 ns (fast), setup +0.01 ns and hold +0.20 ns after the clock tree repair, global routing with no overflow (16.8% usage), and setup +0.01 ns and hold +0.20 ns at the worse corner on global-route parasitics after the antenna repair and the repair that follows it (`syn/grt_repair.tcl`). Detailed routing had 78,486 violations after its first pass and 50,908 after its second (of up to 64), and was stopped in its third pass after about two hours and ten minutes of routing. There is no DRC count, no routed slack and no routed netlist. The second attempt (1,800 um die) stopped in legalization after the repair that follows global routing, and the first reached 10% of the detailed router's first pass with setup -0.67 ns and hold -0.49 ns after antenna repair. |
 | 2 | The gate-level checks have not run on a routed netlist. | There is none (item 1). On the third attempt's netlist after global routing and on its synthesized netlist, `make gate` passes: every control output known after reset from X in Icarus, every valid and ready low in reset, and `smoke` in Verilator with its memory check. |
 | 3 | The layout build is 61,066 cells after synthesis, above the 40,000 the flow lays out comfortably. | In the first attempt's build the ingress was 22,142 cells at the reduced sizes, mostly four window decoders (about 1,979 cells each) and two W buffers (about 1,670 cells each) that the size defines do not shrink further. The requirements allow a unit-by-unit layout past 40,000 cells, which has not been set up. |
 | 4 | One test-plan cover point, `evict_alloc_c`, is not reached (`make coverage`). | It is argued unreachable by legal stimulus: an apply changes a window's enable, range or coherent bit only once no line of that window is held and the affected ports are idle, which `hb_apply_close` proves for the apply sequencer. The other steps of the argument are not proved. Listed in `dv/tests/cases/known_failures.list`. |
