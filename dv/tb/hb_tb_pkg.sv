@@ -17,6 +17,14 @@ package hb_tb_pkg;
   localparam int TB_AXI_ID_W = 4;
 `endif
   localparam int TB_AXI_IDS = 2 ** TB_AXI_ID_W;
+
+  // Stimulus IDs are masked to the port's ID width, so reduced builds with
+  // 2-bit IDs see IDs 4 to 15 as IDs 0 to 3. At full size the mask keeps
+  // every bit.
+  function automatic bit [3:0] fold_id(bit [3:0] id);
+    return id & 4'(TB_AXI_IDS - 1);
+  endfunction
+
   localparam int TB_ADDR_W = 32;
   localparam int TB_AXI_DATA_W = 64;
   localparam int TB_AXI_STRB_W = 8;

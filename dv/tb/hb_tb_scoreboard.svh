@@ -324,7 +324,7 @@ class hb_tb_read_scoreboard;
   // The port carries only the low bits of a wider stimulus ID, so the read
   // is checked under the ID that went out, as a write is under its AWID.
   function void ar_seen(hb_tb_read read);
-    read.id = 4'(int'(read.id) % TB_AXI_IDS);
+    read.id = fold_id(read.id);
     read.seq = next_seq++;
     rmodel.decode(read);
     outstanding[read.port][read.id].push_back(read);

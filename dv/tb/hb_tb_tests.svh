@@ -1,11 +1,3 @@
-// AXI ID FOLDING
-// Literal IDs are masked to the port's ID width, so reduced builds with
-// 2-bit IDs see IDs 4 to 15 as IDs 0 to 3. At full size the mask keeps every
-// bit.
-function automatic bit [3:0] fold_id(bit [3:0] id);
-  return id & 4'(TB_AXI_IDS - 1);
-endfunction
-
 // TEST BASE
 class hb_tb_test;
   hb_tb_env env;

@@ -211,12 +211,6 @@ class hb_tb_system_random_test extends hb_tb_reconfig_test;
   endfunction
 
   // READ STIMULUS
-  // CPU line reads take IDs 4 to 7, folded into the port's ID range when
-  // the port has fewer IDs.
-  function bit [3:0] read_id(hb_tb_rng rng);
-    return 4'(rng.range(4, 7) % TB_AXI_IDS);
-  endfunction
-
   // Reads of CPU lines carry whole cells, because the CPU scoreboard checks
   // them by their tags once a CPU has stored to the line. Loss lines are
   // never read, since a failed WriteBack leaves their contents unknown.
@@ -250,7 +244,7 @@ class hb_tb_system_random_test extends hb_tb_reconfig_test;
              base + 32'(64 * CpuLines) && len > 0)
       len--;
     end
-    read = env.make_read(port, read_id(rng), addr, len, size, burst);
+    read = env.make_read(port, fold_id(4'(rng.range(4, 7))), addr, len, size, burst);
     read.ar_delay = rng.range(0, 10);
     cpu_reads++;
     return read;
@@ -627,7 +621,7 @@ class hb_tb_system_random_test extends hb_tb_reconfig_test;
     first = env.model.writes.size();
     foreach (loss_lines[index]) begin
       hb_tb_burst item;
-      item = env.make_burst(0, 4'(5 % TB_AXI_IDS), loss_lines[index], 7, 3, BURST_INCR);
+      item = env.make_burst(0, fold_id(4'h5), loss_lines[index], 7, 3, BURST_INCR);
       void'(cpu_sb.tag_burst(item, env.dev[0].rng, 0));
       env.send(0, item);
     end
