@@ -146,14 +146,13 @@ module hb_burst_order_checker
         aw_nc_s0[p]     = !view.coherent;
       end
       retire_bq_s0[p] = piece_q[trk_lb_retire_s0[p].trk].bq;
-      head_complete_s0[p] = (placed_q[p][bq_head_q[p]] == expected_q[p][bq_head_q[p]])
-          && (retired_q[p][bq_head_q[p]] == placed_q[p][bq_head_q[p]]);
       nc_in_flight_s0[p] = '0;
       for (int unsigned k = 0; k < BQ_DEPTH; k++) begin
         entry_complete_s0[p][k] = (placed_q[p][k] == expected_q[p][k])
             && (retired_q[p][k] == placed_q[p][k]);
         nc_in_flight_s0[p] = nc_in_flight_s0[p] + NC_COUNT_W'(nc_live_q[p][k]);
       end
+      head_complete_s0[p] = entry_complete_s0[p][bq_head_q[p]];
     end
     alloc_in_count_s0 = placed_q[lb_trk_alloc_s0.port][lb_trk_alloc_s0.piece.bq] <
         expected_q[lb_trk_alloc_s0.port][lb_trk_alloc_s0.piece.bq];
