@@ -925,7 +925,7 @@ Counting the first access cycle of that write as cycle 0, so that
    AW order.
 4. When the drain has been complete for two cycles in a row, the active copy
    takes the shadow copy and ``EPOCH`` increments in one cycle. The affected
-   ports take AW and AR again from the cycle after that.
+   ports take AW and AR again from the second cycle after that.
 
 Every apply ends in a switch, an abort or a reject. The switch loads the
 active copy and ``EPOCH`` at the end of its cycle, so ``EPOCH``, the active
