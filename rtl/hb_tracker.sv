@@ -173,9 +173,19 @@ module hb_tracker
   end
 
   // RETIRE OUTPUTS
+  // The picked entry is an AND-OR select on the one-hot pick, which keeps the
+  // index encode and decode off the retire path.
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      picked_s0[p] = entry_q[pick_idx_s0[p]];
+      picked_s0[p] = '0;
+      for (int unsigned i = 0; i < NUM_TRK; i++) begin
+        if (pick_onehot_s0[p][i]) picked_s0[p] |= entry_q[i];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       trk_lb_retire_valid_s0[p] = pick_valid_s0[p];
       trk_lb_retire_s0[p] = '{
           trk: pick_idx_s0[p],

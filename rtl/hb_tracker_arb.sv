@@ -14,6 +14,8 @@ module hb_tracker_arb
   logic     [TRK_IDX_W-1:0] favour_q;  // first index in round-robin order
   trk_vec_t                 upper_mask_s0;
   trk_vec_t                 upper_eligible_s0;
+  trk_vec_t                 upper_first_s0;
+  trk_vec_t                 any_first_s0;
 
   // PICK
   assign upper_mask_s0 = {NUM_TRK{1'b1}} << favour_q;
@@ -24,8 +26,19 @@ module hb_tracker_arb
   ) : trk_lowest_set(
       trk_arb_eligible_s0
   );
-  assign arb_trk_pick_onehot_s0 = arb_trk_pick_valid_s0 ? (trk_vec_t'(1) << arb_trk_pick_idx_s0)
-                                                        : '0;
+
+  // The one-hot pick is formed from the eligible bits, not decoded from the
+  // index, because the retire fields are selected with it.
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_TRK; i++) begin
+      upper_first_s0[i] = upper_eligible_s0[i]
+          && ((upper_eligible_s0 & ~({NUM_TRK{1'b1}} << i)) == '0);
+      any_first_s0[i] = trk_arb_eligible_s0[i]
+          && ((trk_arb_eligible_s0 & ~({NUM_TRK{1'b1}} << i)) == '0);
+    end
+  end
+
+  assign arb_trk_pick_onehot_s0 = (|upper_eligible_s0) ? upper_first_s0 : any_first_s0;
 
   // POINTER
   always_ff @(posedge clk or negedge rst_n) begin

@@ -53,6 +53,19 @@ module hb_tracker_checker
     retire_one_a :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_onehot_s0[p]));
 
+    retire_pick_index_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_lb_retire_valid_s0[p] |->
+        (pick_onehot_s0[p] == (trk_vec_t'(1) << trk_lb_retire_s0[p].trk)));
+
+    retire_fields_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_lb_retire_valid_s0[p] |->
+        ((trk_lb_retire_s0[p].line == entry_q[trk_lb_retire_s0[p].trk].line)
+        && (trk_lb_retire_s0[p].byte_lo == entry_q[trk_lb_retire_s0[p].trk].byte_lo)
+        && (trk_lb_retire_s0[p].byte_hi == entry_q[trk_lb_retire_s0[p].trk].byte_hi)
+        && (trk_lb_retire_s0[p].drop == entry_q[trk_lb_retire_s0[p].trk].poisoned)));
+
     retire_line_bit_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         trk_lb_retire_lines_s0[p] == (trk_lb_retire_valid_s0[p]
