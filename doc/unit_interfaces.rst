@@ -23,6 +23,12 @@ Conventions
 * A span is a contiguous byte range ``byte_lo..byte_hi`` inside one line.
   ``hb_pkg::span_mask`` turns it into a 64-bit byte mask.
 * Per-line status vectors have one bit per line index.
+* A fill beat, a device word and a line RAM read carry their line twice, as
+  the index, which forms the RAM address, and as one bit per line
+  (``line_onehot``). A write response and a snoop take carry only the bits.
+  A fill beat and a write response give an error as the line's bit too
+  (``err_onehot``). The per-line logic and the slot selects use the bits,
+  so that neither an index nor an error bit drives every line.
 
 Ingress to line buffer: pieces
 ------------------------------

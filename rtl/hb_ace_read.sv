@@ -318,7 +318,7 @@ module hb_ace_read
       ace_lb_fill_q.data        <= ace_rdata;
       ace_lb_fill_q.has_data    <= (own_op_q[r_line_s0] == OWN_READ_UNIQUE);
       ace_lb_fill_q.last        <= r_last_s0;
-      ace_lb_fill_q.err         <= r_own_err_s0;
+      ace_lb_fill_q.err_onehot  <= r_own_err_s0 ? (NUM_LINES'(1) << r_line_s0) : '0;
       ace_lb_fill_q.pass_dirty  <= r_own_dirty_s0;
     end
   end

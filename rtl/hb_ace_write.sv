@@ -79,6 +79,7 @@ module hb_ace_write
 
   typedef struct packed {
     logic [LINE_IDX_W-1:0] line;
+    logic [NUM_LINES-1:0]  line_onehot;
     logic                  pending;
     logic [LINE_BYTES-1:0] strb;
   } w_job_t;
@@ -190,9 +191,10 @@ module hb_ace_write
   logic   [JOB_CNT_W-1:0] job_count_q;  // room is taken from in_ready
   // verilator lint_on UNUSEDSIGNAL
 
-  assign job_in_s0.line    = lb_ace_wr_q.line;
-  assign job_in_s0.pending = (lb_ace_wr_q.op == WR_WRITE_NO_SNOOP);
-  assign job_in_s0.strb    = job_in_s0.pending ? lb_ace_wr_q.strb : '1;
+  assign job_in_s0.line        = lb_ace_wr_q.line;
+  assign job_in_s0.line_onehot = NUM_LINES'(1) << lb_ace_wr_q.line;
+  assign job_in_s0.pending     = (lb_ace_wr_q.op == WR_WRITE_NO_SNOOP);
+  assign job_in_s0.strb        = job_in_s0.pending ? lb_ace_wr_q.strb : '1;
 
   hb_fifo #(
       .WIDTH($bits(w_job_t)),
@@ -222,6 +224,7 @@ module hb_ace_write
   assign wbuf_room_s0 = (wbuf_count_q + WBUF_CNT_W'(ram_inflight_q)) < WBUF_CNT_W'(WBUF_BEATS);
   assign ace_lb_ram_rd_valid_s0 = job_valid_s0 && wbuf_room_s0;
   assign ace_lb_ram_rd_s0.line = job_head_s0.line;
+  assign ace_lb_ram_rd_s0.line_onehot = job_head_s0.line_onehot;
   assign ace_lb_ram_rd_s0.word = word_q;
   assign ace_lb_ram_rd_s0.pending = job_head_s0.pending;
   assign ram_fire_s0 = ace_lb_ram_rd_valid_s0 && lb_ace_ram_rd_ready_s0;
@@ -322,9 +325,8 @@ module hb_ace_write
     if (!rst_n) begin
       ace_lb_wr_resp_q <= '0;
     end else if (b_done_s0) begin
-      ace_lb_wr_resp_q.line <= b_line_s0;
       ace_lb_wr_resp_q.line_onehot <= NUM_LINES'(1) << b_line_s0;
-      ace_lb_wr_resp_q.err <= ace_bresp[1];
+      ace_lb_wr_resp_q.err_onehot  <= ace_bresp[1] ? (NUM_LINES'(1) << b_line_s0) : '0;
     end
   end
 

@@ -22,7 +22,7 @@ module hb_lb_alloc
     input line_state_vec_t line_all_state_q,
     input line_tag_vec_t line_all_tag_q,
     input line_mask_vec_t line_all_span_q,
-    input logic [NUM_LINES-1:0] evict_alloc_wb_ready_s0,  // full lines waiting to write back
+    input logic [NUM_LINES-1:0] evict_alloc_full_s0,  // owned, written in full, no live piece
     input logic [NUM_LINES-1:0] line_all_rd_close_q,
 
     // READS WAITING ON AN ADDRESS
@@ -40,16 +40,22 @@ module hb_lb_alloc
 );
 
   // PER-LINE CLASSES
+  // A full owned line takes a piece only while a waiting piece holds back its
+  // WriteBack. The hold is applied here, so that the path from the address
+  // match to the merge decision stays in this unit.
   logic [NUM_LINES-1:0] held_s0;
+  logic [NUM_LINES-1:0] open_s0;
+  logic [NUM_LINES-1:0] full_open_s0;
   logic [NUM_LINES-1:0] mergeable_s0;
 
   always_comb begin
     for (int unsigned l = 0; l < NUM_LINES; l++) begin
       held_s0[l] = (line_all_state_q[l] != LINE_FREE);
-      mergeable_s0[l] = !line_all_rd_close_q[l] && ((line_all_state_q[l] == LINE_DECIDE)
+      open_s0[l] = !line_all_rd_close_q[l] && ((line_all_state_q[l] == LINE_DECIDE)
           || (line_all_state_q[l] == LINE_WAIT_DATA) || (line_all_state_q[l] == LINE_REQUEST)
           || (line_all_state_q[l] == LINE_REQUESTED) || (line_all_state_q[l] == LINE_LOST)
-          || ((line_all_state_q[l] == LINE_OWNED) && !evict_alloc_wb_ready_s0[l]));
+          || ((line_all_state_q[l] == LINE_OWNED) && !evict_alloc_full_s0[l]));
+      full_open_s0[l] = !line_all_rd_close_q[l] && evict_alloc_full_s0[l];
     end
   end
 
@@ -105,6 +111,7 @@ module hb_lb_alloc
   // The hits feed the eviction hold-back and so mergeable_s0. The decision
   // sits in a block of its own to keep the two apart in simulation.
   always_comb begin
+    mergeable_s0 = open_s0 | (full_open_s0 & alloc_evict_hold_s0);
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       for (int unsigned l = 0; l < NUM_LINES; l++) begin
         merge_hit_s0[p][l] = coh_hit_s0[p][l] && mergeable_s0[l]

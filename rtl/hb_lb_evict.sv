@@ -22,10 +22,10 @@ module hb_lb_evict
     input evict_cfg_t                   reg_lb_evict_cfg_q,
 
     // DECISIONS
-    output logic [NUM_LINES-1:0] evict_alloc_wb_ready_s0,
+    output logic [NUM_LINES-1:0] evict_alloc_full_s0,
     output logic [NUM_LINES-1:0] evict_line_close_s0,
     output logic [NUM_LINES-1:0] evict_wrq_wb_want_s0,  // WriteBack or Evict
-    output logic [NUM_LINES-1:0] evict_wrq_nc_want_s0  // WriteNoSnoop
+    output logic [NUM_LINES-1:0] evict_wrq_nc_want_s0   // WriteNoSnoop
 );
 
   localparam int unsigned COUNT_W = LINE_IDX_W + 1;
@@ -74,14 +74,15 @@ module hb_lb_evict
   // non-coherent piece still sends it through CLOSING to its WriteBack and a
   // read never waits on the piece. The drain close waits for the piece.
   logic [NUM_LINES-1:0] owned_s0;
-  logic [NUM_LINES-1:0] full_s0;
+  logic [NUM_LINES-1:0] wb_ready_s0;
 
   always_comb begin
     for (int unsigned l = 0; l < NUM_LINES; l++) begin
       owned_s0[l] = (line_all_state_q[l] == LINE_OWNED);
-      full_s0[l] = owned_s0[l] && line_all_span_empty_s0[l] && line_all_written_full_s0[l];
-      evict_alloc_wb_ready_s0[l] = full_s0[l] && !alloc_evict_hold_s0[l];
-      evict_wrq_wb_want_s0[l] = evict_alloc_wb_ready_s0[l]
+      evict_alloc_full_s0[l] = owned_s0[l] && line_all_span_empty_s0[l]
+          && line_all_written_full_s0[l];
+      wb_ready_s0[l] = evict_alloc_full_s0[l] && !alloc_evict_hold_s0[l];
+      evict_wrq_wb_want_s0[l] = wb_ready_s0[l]
           || ((line_all_state_q[l] == LINE_CLOSING) && line_all_span_empty_s0[l]);
       evict_wrq_nc_want_s0[l] = (line_all_state_q[l] == LINE_NC_WAIT)
           && !line_all_span_empty_s0[l] && trk_lb_line_ready_s0[l];
@@ -108,7 +109,7 @@ module hb_lb_evict
   end
 
   assign low_water_s0 = (spare_count_s0 < reg_lb_evict_cfg_q.low_water);
-  assign closable_s0  = owned_s0 & ~evict_alloc_wb_ready_s0;
+  assign closable_s0  = owned_s0 & ~wb_ready_s0;
 
   always_comb begin
     low_water_pick_s0 = '0;

@@ -24,8 +24,9 @@ module hb_lb_queue
     // REGISTERED REQUEST
     output logic                 out_valid_q,
     input  logic                 out_ready_s0,
-    input  logic                 out_cancel_s0,  // withdraw a request not taken this cycle
-    output logic [PAYLOAD_W-1:0] out_payload_q
+    input  logic                 out_cancel_s0,     // withdraw a request not taken this cycle
+    output logic [PAYLOAD_W-1:0] out_payload_q,
+    output logic [NUM_LINES-1:0] out_line_onehot_q  // the request's line as one bit per line
 );
 
   localparam int unsigned COUNT_W = LINE_IDX_W + 1;
@@ -164,9 +165,11 @@ module hb_lb_queue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_payload_q <= '0;
+      out_payload_q     <= '0;
+      out_line_onehot_q <= '0;
     end else if (load_s0) begin
-      out_payload_q <= head_payload_s0;
+      out_payload_q     <= head_payload_s0;
+      out_line_onehot_q <= NUM_LINES'(1) << head_line_s0;
     end
   end
 

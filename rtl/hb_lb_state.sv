@@ -26,22 +26,18 @@ module hb_lb_state
     input logic [NUM_LINES-1:0] trk_lb_rack_hold_s0,
 
     // ACE ENGINE
-    input logic     ace_lb_fill_valid_q,
+    input logic                     ace_lb_fill_valid_q,
     // verilator lint_off UNUSEDSIGNAL
-    input fill_t    ace_lb_fill_q,           // fill data go to the RAM arbiter
+    input fill_t                    ace_lb_fill_q,           // fill data go to the RAM arbiter
     // verilator lint_on UNUSEDSIGNAL
-    input logic     ace_lb_wr_resp_valid_q,
-    input wr_resp_t ace_lb_wr_resp_q,
-    input logic     lb_ace_own_valid_q,
-    // verilator lint_off UNUSEDSIGNAL
-    input own_req_t lb_ace_own_q,            // only the line index matters here
-    // verilator lint_on UNUSEDSIGNAL
-    input logic     ace_lb_own_ready_s0,
-    input logic     wrq_out_valid_q,         // before the snoop freeze
-    // verilator lint_off UNUSEDSIGNAL
-    input wr_req_t  lb_ace_wr_q,             // only the line index matters here
-    // verilator lint_on UNUSEDSIGNAL
-    input logic     wrq_out_ready_s0,
+    input logic                     ace_lb_wr_resp_valid_q,
+    input wr_resp_t                 ace_lb_wr_resp_q,
+    input logic                     lb_ace_own_valid_q,
+    input logic     [NUM_LINES-1:0] ownq_out_line_onehot_q,
+    input logic                     ace_lb_own_ready_s0,
+    input logic                     wrq_out_valid_q,         // before the snoop freeze
+    input logic     [NUM_LINES-1:0] wrq_out_line_onehot_q,
+    input logic                     wrq_out_ready_s0,
 
     // SNOOPS
     input logic      snp_lb_freeze_s0,
@@ -139,7 +135,7 @@ module hb_lb_state
             commit_hit_s0[l] = 1'b1;
           end
         end
-        if (word_fire_s0[p] && (ing_lb_word_q[p].line == LINE_IDX_W'(l))) begin
+        if (word_fire_s0[p] && ing_lb_word_q[p].line_onehot[l]) begin
           set_s0[l] |= word_mask_s0[p];
         end
       end
@@ -150,11 +146,11 @@ module hb_lb_state
       fill_last_s0[l] = ace_lb_fill_valid_q && ace_lb_fill_q.last
           && ace_lb_fill_q.line_onehot[l] && (line_all_state_q[l] == LINE_REQUESTED);
       wr_resp_s0[l] = ace_lb_wr_resp_valid_q && ace_lb_wr_resp_q.line_onehot[l];
-      own_out_s0[l] = lb_ace_own_valid_q && (lb_ace_own_q.line == LINE_IDX_W'(l));
+      own_out_s0[l] = lb_ace_own_valid_q && ownq_out_line_onehot_q[l];
       own_accept_s0[l] = own_out_s0[l] && ace_lb_own_ready_s0;
-      wr_take_s0[l] = wrq_out_valid_q && wrq_out_ready_s0 && (lb_ace_wr_q.line == LINE_IDX_W'(l));
+      wr_take_s0[l] = wrq_out_valid_q && wrq_out_ready_s0 && wrq_out_line_onehot_q[l];
       wr_issued_s0[l] = line_all_wr_taken_q[l] || wr_take_s0[l];
-      snoop_hit_s0[l] = snp_lb_take_valid_s1 && (snp_lb_take_s1.line == LINE_IDX_W'(l));
+      snoop_hit_s0[l] = snp_lb_take_valid_s1 && snp_lb_take_s1.line_onehot[l];
     end
   end
 
@@ -177,27 +173,27 @@ module hb_lb_state
 
   // SNOOP LOCK
   // One snoop is in flight at a time, so a single lock covers every line.
-  logic                  lock_valid_q;
-  logic [LINE_IDX_W-1:0] lock_line_q;
-  logic                  lock_valid_d_s0;
-  logic [ NUM_LINES-1:0] lock_next_s0;
+  logic                 lock_valid_q;
+  logic [NUM_LINES-1:0] lock_line_onehot_q;
+  logic                 lock_valid_d_s0;
+  logic [NUM_LINES-1:0] lock_next_s0;
 
   assign lock_valid_d_s0 = snp_lb_take_valid_s1 || (lock_valid_q && !snp_lb_unlock_s0);
 
   always_comb begin
     for (int unsigned l = 0; l < NUM_LINES; l++) begin
       lock_next_s0[l] = snoop_hit_s0[l]
-          || (lock_valid_q && !snp_lb_unlock_s0 && (lock_line_q == LINE_IDX_W'(l)));
+          || (lock_valid_q && !snp_lb_unlock_s0 && lock_line_onehot_q[l]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_valid_q <= 1'b0;
-      lock_line_q  <= '0;
+      lock_line_onehot_q <= '0;
     end else begin
       if (lock_valid_d_s0 != lock_valid_q) lock_valid_q <= lock_valid_d_s0;
-      if (snp_lb_take_valid_s1) lock_line_q <= snp_lb_take_s1.line;
+      if (snp_lb_take_valid_s1) lock_line_onehot_q <= snp_lb_take_s1.line_onehot;
     end
   end
 
@@ -276,8 +272,8 @@ module hb_lb_state
 
           LINE_REQUESTED: begin
             if (fill_last_s0[l]) begin
-              own_err_s0[l] = ace_lb_fill_q.err;
-              state_d_s0[l] = ace_lb_fill_q.err ? LINE_FAILED : LINE_OWNED;
+              own_err_s0[l] = ace_lb_fill_q.err_onehot[l];
+              state_d_s0[l] = ace_lb_fill_q.err_onehot[l] ? LINE_FAILED : LINE_OWNED;
             end
           end
 
@@ -295,7 +291,7 @@ module hb_lb_state
 
           LINE_EVICTING: begin
             if (wr_resp_s0[l]) begin
-              wb_err_s0[l]  = ace_lb_wr_resp_q.err;
+              wb_err_s0[l]  = ace_lb_wr_resp_q.err_onehot[l];
               state_d_s0[l] = lock_next_s0[l] ? LINE_SNOOPED : LINE_FREE;
             end
           end
@@ -310,8 +306,8 @@ module hb_lb_state
 
           LINE_NC_WRITING: begin
             if (wr_resp_s0[l]) begin
-              nc_err_s0[l]  = ace_lb_wr_resp_q.err;
-              state_d_s0[l] = ace_lb_wr_resp_q.err ? LINE_FAILED : LINE_NC_DONE;
+              nc_err_s0[l]  = ace_lb_wr_resp_q.err_onehot[l];
+              state_d_s0[l] = ace_lb_wr_resp_q.err_onehot[l] ? LINE_FAILED : LINE_NC_DONE;
             end
           end
 
@@ -414,7 +410,7 @@ module hb_lb_state
             line_all_span_q[l] <= span_next_s0[l];
             line_all_strb_q[l] <= (line_all_strb_q[l] & ~clear_s0[l]) | set_s0[l];
             line_all_dirty_q[l] <= line_all_dirty_q[l] || (commit_bits_s0[l] != '0)
-                || (fill_last_s0[l] && !ace_lb_fill_q.err && ace_lb_fill_q.pass_dirty);
+                || (fill_last_s0[l] && !ace_lb_fill_q.err_onehot[l] && ace_lb_fill_q.pass_dirty);
             written_q[l] <= written_q[l] | commit_bits_s0[l];
           end
         end
@@ -454,7 +450,8 @@ module hb_lb_state
 
   // A WriteBack of a stolen line is withdrawn from the output register here.
   // An entry still in the ring goes stale, because its line no longer evicts.
-  assign line_wr_cancel_s0 = wrq_out_valid_q && line_snoop_steal_s0[lb_ace_wr_q.line];
+  assign line_wr_cancel_s0 = wrq_out_valid_q
+      && ((line_snoop_steal_s0 & wrq_out_line_onehot_q) != '0);
 
   // TRACKER EVENTS
   // No line commits in the cycle after an AC handshake, because the snoop
@@ -466,7 +463,7 @@ module hb_lb_state
     for (int unsigned l = 0; l < NUM_LINES; l++) begin
       commit_ok_d_s0[l] = ((state_d_s0[l] == LINE_OWNED) || (state_d_s0[l] == LINE_CLOSING)
           || (state_d_s0[l] == LINE_NC_DONE)) && !lock_next_s0[l];
-      owned_set_d_s0[l] = fill_last_s0[l] && !ace_lb_fill_q.err;
+      owned_set_d_s0[l] = fill_last_s0[l] && !ace_lb_fill_q.err_onehot[l];
     end
   end
 
@@ -525,12 +522,22 @@ module hb_lb_state
   err_count_t                   err_count_d_s0;
   logic                         err_en_s0;
 
-  assign own_err_any_s0  = (own_err_s0 != '0);
-  assign wr_err_any_s0   = ((nc_err_s0 | wb_err_s0) != '0);
-  assign own_err_addr_s0 = line_all_tag_q[ace_lb_fill_q.line].line_addr;
-  assign wr_err_addr_s0  = line_all_tag_q[ace_lb_wr_resp_q.line].line_addr;
-  assign fatal_new_s0    = (illegal_s0 != '0) && !fatal_logged_q;
-  assign fatal_out_s0    = fatal_new_s0 && !own_err_any_s0 && !wr_err_any_s0;
+  assign own_err_any_s0 = (own_err_s0 != '0);
+  assign wr_err_any_s0  = ((nc_err_s0 | wb_err_s0) != '0);
+  assign fatal_new_s0   = (illegal_s0 != '0) && !fatal_logged_q;
+  assign fatal_out_s0   = fatal_new_s0 && !own_err_any_s0 && !wr_err_any_s0;
+
+  // The tag is selected with the response's own per-line event, which is
+  // formed here. A select on the response's register would hang every tag
+  // bit on that register.
+  always_comb begin
+    own_err_addr_s0 = '0;
+    wr_err_addr_s0  = '0;
+    for (int unsigned l = 0; l < NUM_LINES; l++) begin
+      if (fill_last_s0[l]) own_err_addr_s0 |= line_all_tag_q[l].line_addr;
+      if (wr_resp_s0[l]) wr_err_addr_s0 |= line_all_tag_q[l].line_addr;
+    end
+  end
 
   always_comb begin
     err_d_s0 = '0;

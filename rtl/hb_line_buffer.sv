@@ -118,7 +118,7 @@ module hb_line_buffer
   logic         [NUM_LINES-1:0] alloc_evict_hold_s0;
   logic                         alloc_line_place_valid_s0;
   place_event_t                 alloc_line_place_s0;
-  logic         [NUM_LINES-1:0] evict_alloc_wb_ready_s0;
+  logic         [NUM_LINES-1:0] evict_alloc_full_s0;
 
   hb_lb_alloc u_alloc (
       .clk                      (clk),
@@ -134,7 +134,7 @@ module hb_line_buffer
       .line_all_state_q         (line_all_state_q),
       .line_all_tag_q           (line_all_tag_q),
       .line_all_span_q          (line_all_span_q),
-      .evict_alloc_wb_ready_s0  (evict_alloc_wb_ready_s0),
+      .evict_alloc_full_s0      (evict_alloc_full_s0),
       .line_all_rd_close_q      (line_all_rd_close_q),
       .rdp_lb_wait_q            (rdp_lb_wait_q),
       .alloc_line_place_valid_s0(alloc_line_place_valid_s0),
@@ -184,7 +184,7 @@ module hb_line_buffer
       .trk_lb_line_ready_s0    (trk_lb_line_ready_s0),
       .reg_lb_close_windows_q  (reg_lb_close_windows_q),
       .reg_lb_evict_cfg_q      (reg_lb_evict_cfg_q),
-      .evict_alloc_wb_ready_s0 (evict_alloc_wb_ready_s0),
+      .evict_alloc_full_s0     (evict_alloc_full_s0),
       .evict_line_close_s0     (evict_line_close_s0),
       .evict_wrq_wb_want_s0    (evict_wrq_wb_want_s0),
       .evict_wrq_nc_want_s0    (evict_wrq_nc_want_s0)
@@ -195,6 +195,7 @@ module hb_line_buffer
   logic     [LINE_IDX_W-1:0] ownq_head_line_s0;
   logic                      ownq_head_live_s0;
   own_req_t                  ownq_head_req_s0;
+  logic     [ NUM_LINES-1:0] ownq_out_line_onehot_q;
 
   // A line freed while queued leaves a stale entry, which is skipped. A line
   // whose last piece retires this cycle may be freed at this edge, so its
@@ -209,19 +210,20 @@ module hb_line_buffer
   hb_lb_queue #(
       .PAYLOAD_W($bits(own_req_t))
   ) u_own_queue (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .want_s0        (line_ownq_want_s0),
-      .push_s0        (ownq_line_push_s0),
-      .first_s0       (1'b0),
-      .head_line_s0   (ownq_head_line_s0),
-      .head_live_s0   (ownq_head_live_s0),
-      .head_hold_s0   (line_ownq_head_emptying_s0),
-      .head_payload_s0(ownq_head_req_s0),
-      .out_valid_q    (lb_ace_own_valid_q),
-      .out_ready_s0   (ace_lb_own_ready_s0),
-      .out_cancel_s0  (1'b0),
-      .out_payload_q  (lb_ace_own_q)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .want_s0          (line_ownq_want_s0),
+      .push_s0          (ownq_line_push_s0),
+      .first_s0         (1'b0),
+      .head_line_s0     (ownq_head_line_s0),
+      .head_live_s0     (ownq_head_live_s0),
+      .head_hold_s0     (line_ownq_head_emptying_s0),
+      .head_payload_s0  (ownq_head_req_s0),
+      .out_valid_q      (lb_ace_own_valid_q),
+      .out_ready_s0     (ace_lb_own_ready_s0),
+      .out_cancel_s0    (1'b0),
+      .out_payload_q    (lb_ace_own_q),
+      .out_line_onehot_q(ownq_out_line_onehot_q)
   );
 
   // WRITE REQUEST QUEUE
@@ -232,6 +234,7 @@ module hb_line_buffer
   logic    [LINE_IDX_W-1:0] wrq_head_line_s0;
   logic                     wrq_head_live_s0;
   wr_req_t                  wrq_head_req_s0;
+  logic    [ NUM_LINES-1:0] wrq_out_line_onehot_q;
 
   // A snoop can cancel a queued WriteBack, which leaves a stale entry. An
   // entry is live while its line writes and has no request taken or waiting.
@@ -293,19 +296,20 @@ module hb_line_buffer
       .PAYLOAD_W  ($bits(wr_req_t)),
       .NUM_CLASSES(WR_CLASS_COUNT)
   ) u_wr_queue (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .want_s0        (wrq_want_s0),
-      .push_s0        (wrq_line_push_s0),
-      .first_s0       (wrq_first_s0),
-      .head_line_s0   (wrq_head_line_s0),
-      .head_live_s0   (wrq_head_live_s0),
-      .head_hold_s0   (1'b0),
-      .head_payload_s0(wrq_head_req_s0),
-      .out_valid_q    (wrq_out_valid_q),
-      .out_ready_s0   (wrq_out_ready_s0),
-      .out_cancel_s0  (line_wr_cancel_s0),
-      .out_payload_q  (lb_ace_wr_q)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .want_s0          (wrq_want_s0),
+      .push_s0          (wrq_line_push_s0),
+      .first_s0         (wrq_first_s0),
+      .head_line_s0     (wrq_head_line_s0),
+      .head_live_s0     (wrq_head_live_s0),
+      .head_hold_s0     (1'b0),
+      .head_payload_s0  (wrq_head_req_s0),
+      .out_valid_q      (wrq_out_valid_q),
+      .out_ready_s0     (wrq_out_ready_s0),
+      .out_cancel_s0    (line_wr_cancel_s0),
+      .out_payload_q    (lb_ace_wr_q),
+      .out_line_onehot_q(wrq_out_line_onehot_q)
   );
 
   // LINE STATE MACHINES
@@ -328,10 +332,10 @@ module hb_line_buffer
       .ace_lb_wr_resp_valid_q    (ace_lb_wr_resp_valid_q),
       .ace_lb_wr_resp_q          (ace_lb_wr_resp_q),
       .lb_ace_own_valid_q        (lb_ace_own_valid_q),
-      .lb_ace_own_q              (lb_ace_own_q),
+      .ownq_out_line_onehot_q    (ownq_out_line_onehot_q),
       .ace_lb_own_ready_s0       (ace_lb_own_ready_s0),
       .wrq_out_valid_q           (wrq_out_valid_q),
-      .lb_ace_wr_q               (lb_ace_wr_q),
+      .wrq_out_line_onehot_q     (wrq_out_line_onehot_q),
       .wrq_out_ready_s0          (wrq_out_ready_s0),
       .snp_lb_freeze_s0          (snp_lb_freeze_s0),
       .snp_lb_take_valid_s1      (snp_lb_take_valid_s1),

@@ -215,11 +215,12 @@ package hb_pkg;
   typedef struct packed {
     logic [TRK_IDX_W-1:0]  trk;
     logic [LINE_IDX_W-1:0] line;
+    logic [NUM_LINES-1:0]  line_onehot;  // the same line as one bit, for the per-line selects
     logic [WORD_IDX_W-1:0] word;
     logic [ACE_STRB_W-1:0] strb;
     logic [ACE_DATA_W-1:0] data;
-    logic                  piece_end;  // last word of the piece
-    logic                  burst_err;  // WLAST mismatch, only on the last word of a burst
+    logic                  piece_end;    // last word of the piece
+    logic                  burst_err;    // WLAST mismatch, only on the last word of a burst
   } dev_word_t;
 
   typedef struct packed {
@@ -301,26 +302,26 @@ package hb_pkg;
     logic [ACE_DATA_W-1:0] data;
     logic                  has_data;     // low for the single MakeUnique response beat
     logic                  last;
-    logic                  err;
+    logic [NUM_LINES-1:0]  err_onehot;   // the line's bit again when the beat carries an error
     logic                  pass_dirty;
   } fill_t;
 
   typedef struct packed {
-    logic [LINE_IDX_W-1:0] line;
-    logic [NUM_LINES-1:0]  line_onehot;  // the same line as one bit, for the per-line match
-    logic                  err;
+    logic [NUM_LINES-1:0] line_onehot;  // the line as one bit per line
+    logic [NUM_LINES-1:0] err_onehot;   // the line's bit again for an error response
   } wr_resp_t;
 
   typedef struct packed {
     logic [LINE_IDX_W-1:0] line;
+    logic [NUM_LINES-1:0]  line_onehot;  // the same line as one bit, for the slot select
     logic [WORD_IDX_W-1:0] word;
-    logic                  pending;  // read the pending image instead of the visible one
+    logic                  pending;      // read the pending image instead of the visible one
   } ram_rd_t;
 
   // SNOOPS
   typedef struct packed {
-    logic [LINE_IDX_W-1:0] line;
-    logic                  invalidate;  // the snoop takes the line away
+    logic [NUM_LINES-1:0] line_onehot;  // the line as one bit per line
+    logic                 invalidate;   // the snoop takes the line away
   } snp_take_t;
 
   typedef logic [NUM_LINES-1:0][LINE_ADDR_W-1:0] line_addr_vec_t;

@@ -115,6 +115,7 @@ module hb_snoop
   // LINE LOOKUP, CYCLE AFTER THE AC HANDSHAKE
   logic    [ NUM_LINES-1:0] owned_hit_s1;
   logic    [ NUM_LINES-1:0] wb_hit_s1;
+  logic    [ NUM_LINES-1:0] hit_lines_s1;
   logic    [LINE_IDX_W-1:0] hit_line_s1;
   lookup_t                  lookup_s1;
 
@@ -128,10 +129,12 @@ module hb_snoop
   end
 
   // At most one coherent line holds an address, so an OR encode is enough.
+  assign hit_lines_s1 = owned_hit_s1 | wb_hit_s1;
+
   always_comb begin
     hit_line_s1 = '0;
     for (int unsigned l = 0; l < NUM_LINES; l++) begin
-      if (owned_hit_s1[l] || wb_hit_s1[l]) hit_line_s1 |= LINE_IDX_W'(l);
+      if (hit_lines_s1[l]) hit_line_s1 |= LINE_IDX_W'(l);
     end
   end
 
@@ -154,7 +157,7 @@ module hb_snoop
   // itself are held off by the freeze.
   assign snp_lb_take_valid_s1 = lookup_valid_q
       && ((lookup_s1.hit == HIT_OWNED) || (lookup_s1.hit == HIT_WB_ISSUED));
-  assign snp_lb_take_s1.line = hit_line_s1;
+  assign snp_lb_take_s1.line_onehot = hit_lines_s1;
   assign snp_lb_take_s1.invalidate = (lookup_s1.hit == HIT_OWNED) && !read_once_s1;
 
   // RESPONSE, LOOKUP CYCLE
@@ -215,6 +218,7 @@ module hb_snoop
   // Words go out in wrap order from the word of the snoop address.
   logic                  rd_busy_q;
   logic [LINE_IDX_W-1:0] rd_line_q;
+  logic [ NUM_LINES-1:0] rd_line_onehot_q;
   logic [WORD_IDX_W-1:0] rd_word_q;
   logic [WORD_IDX_W-1:0] rd_count_q;
   logic                  rd_start_s1;
@@ -227,16 +231,18 @@ module hb_snoop
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_busy_q  <= 1'b0;
-      rd_line_q  <= '0;
-      rd_word_q  <= '0;
-      rd_count_q <= '0;
+      rd_busy_q        <= 1'b0;
+      rd_line_q        <= '0;
+      rd_line_onehot_q <= '0;
+      rd_word_q        <= '0;
+      rd_count_q       <= '0;
     end else begin
       if (rd_start_s1 || rd_last_s0) rd_busy_q <= rd_start_s1;
       if (rd_start_s1) begin
-        rd_line_q  <= lookup_s1.line;
-        rd_word_q  <= ac_addr_q[LINE_OFS_W-1-:WORD_IDX_W];
-        rd_count_q <= '0;
+        rd_line_q        <= lookup_s1.line;
+        rd_line_onehot_q <= hit_lines_s1;
+        rd_word_q        <= ac_addr_q[LINE_OFS_W-1-:WORD_IDX_W];
+        rd_count_q       <= '0;
       end else if (rd_fire_s0) begin
         rd_word_q  <= rd_word_q + 1'b1;
         rd_count_q <= rd_count_q + 1'b1;
@@ -244,10 +250,11 @@ module hb_snoop
     end
   end
 
-  assign snp_lb_ram_rd_valid_s0   = rd_busy_q;
-  assign snp_lb_ram_rd_s0.line    = rd_line_q;
-  assign snp_lb_ram_rd_s0.word    = rd_word_q;
-  assign snp_lb_ram_rd_s0.pending = 1'b0;
+  assign snp_lb_ram_rd_valid_s0       = rd_busy_q;
+  assign snp_lb_ram_rd_s0.line        = rd_line_q;
+  assign snp_lb_ram_rd_s0.line_onehot = rd_line_onehot_q;
+  assign snp_lb_ram_rd_s0.word        = rd_word_q;
+  assign snp_lb_ram_rd_s0.pending     = 1'b0;
 
   // LOCK RELEASE
   // The line stays locked until its CR handshake as well as its CD reads, so

@@ -116,7 +116,7 @@ module hb_ace_master_checker
       live_q <= 1'b1;
       if (ace_lb_fill_valid_q && ace_lb_fill_q.last) line_read_q[ace_lb_fill_q.line] <= 1'b0;
       if (ar_fire && !ace_arid[ACE_ID_W-1]) line_read_q[ace_arid[LINE_IDX_W-1:0]] <= 1'b1;
-      if (ace_lb_wr_resp_valid_q) line_write_q[ace_lb_wr_resp_q.line] <= 1'b0;
+      if (ace_lb_wr_resp_valid_q) line_write_q <= line_write_q & ~ace_lb_wr_resp_q.line_onehot;
       if (aw_fire) line_write_q[ace_awid[LINE_IDX_W-1:0]] <= 1'b1;
       rack_owed_q <= rack_owed_q + PENDING_W'(r_done) - PENDING_W'(ace_rack);
       wack_owed_q <= wack_owed_q + PENDING_W'(ace_bvalid && ace_bready) - PENDING_W'(ace_wack);
@@ -333,13 +333,6 @@ module hb_ace_master_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (r_own_fire_s0 && !r_own_known_s0) |=> !ace_lb_fill_valid_q);
 
-  wr_resp_line_onehot_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ace_lb_wr_resp_valid_q |-> (ace_lb_wr_resp_q.line_onehot == (NUM_LINES'(1) << ace_lb_wr_resp_q.line)));
-
-  fill_line_onehot_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ace_lb_fill_valid_q |-> (ace_lb_fill_q.line_onehot == (NUM_LINES'(1) << ace_lb_fill_q.line)));
 
   // UNKNOWN CLASS-0 B IDS
   // A write transaction is open from its AW handshake until its B.

@@ -234,7 +234,7 @@ module hb_cover_points
 
   write_back_error_c :
   cover property (@(posedge clk) disable iff (!rst_n)
-      ace_lb_wr_resp_valid_q && ace_lb_wr_resp_q.err);
+      ace_lb_wr_resp_valid_q && (ace_lb_wr_resp_q.err_onehot != '0));
 
   // SNOOPS
   // States: no hit, owned clean, owned dirty, WriteBack issued

@@ -23,10 +23,12 @@ module hb_line_buffer_checker
 
     input logic lb_ace_own_valid_q,
     input own_req_t lb_ace_own_q,
+    input logic [NUM_LINES-1:0] ownq_out_line_onehot_q,
     input logic ace_lb_own_ready_s0,
     input logic lb_ace_wr_valid_s0,
     input logic wrq_out_valid_q,
     input wr_req_t lb_ace_wr_q,
+    input logic [NUM_LINES-1:0] wrq_out_line_onehot_q,
     input logic ace_lb_wr_ready_s0,
     input logic wrq_load_s0,
     input logic [WR_CLASS_COUNT-1:0] wrq_class_valid_s0,
@@ -39,13 +41,17 @@ module hb_line_buffer_checker
     input logic ace_lb_wr_resp_valid_q,
     input wr_resp_t ace_lb_wr_resp_q,
     input logic ace_lb_ram_rd_valid_s0,
+    input ram_rd_t ace_lb_ram_rd_s0,
     input logic lb_ace_ram_rd_ready_s0,
     input logic lb_ace_ram_data_valid_s1,
 
     input logic                      snp_lb_freeze_s0,
     input logic                      snp_lb_take_valid_s1,
     input snp_take_t                 snp_lb_take_s1,
+    input logic                      lock_valid_q,
+    input logic      [NUM_LINES-1:0] lock_line_onehot_q,
     input logic                      snp_lb_ram_rd_valid_s0,
+    input ram_rd_t                   snp_lb_ram_rd_s0,
     input logic                      lb_snp_ram_rd_ready_s0,
     input logic                      lb_snp_ram_data_valid_s1,
     input logic      [NUM_LINES-1:0] lb_snp_line_owned_s0,
@@ -70,6 +76,61 @@ module hb_line_buffer_checker
     // verilator lint_on UNUSEDSIGNAL
     input err_count_t lb_reg_err_count_q
 );
+
+  // ONE-HOT LINE COPIES
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_word_line
+    word_line_onehot_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_lb_word_valid_q[p] |->
+        (ing_lb_word_q[p].line_onehot == (NUM_LINES'(1) << ing_lb_word_q[p].line)));
+  end
+
+  fill_line_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ace_lb_fill_valid_q |-> (ace_lb_fill_q.line_onehot == (NUM_LINES'(1) << ace_lb_fill_q.line)));
+
+  fill_err_line_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ace_lb_fill_valid_q |-> ((ace_lb_fill_q.err_onehot == '0)
+          || (ace_lb_fill_q.err_onehot == ace_lb_fill_q.line_onehot)));
+
+  wr_resp_err_line_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ace_lb_wr_resp_valid_q |-> ((ace_lb_wr_resp_q.err_onehot == '0)
+          || (ace_lb_wr_resp_q.err_onehot == ace_lb_wr_resp_q.line_onehot)));
+
+  wr_resp_line_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ace_lb_wr_resp_valid_q |-> $onehot(
+      ace_lb_wr_resp_q.line_onehot
+  ));
+
+  take_line_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_lb_take_valid_s1 |-> $onehot(
+      snp_lb_take_s1.line_onehot
+  ));
+
+  lock_line_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_valid_q |-> $onehot(
+      lock_line_onehot_q
+  ));
+
+  engine_read_line_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ace_lb_ram_rd_valid_s0 |->
+      (ace_lb_ram_rd_s0.line_onehot == (NUM_LINES'(1) << ace_lb_ram_rd_s0.line)));
+
+  snoop_read_line_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_lb_ram_rd_valid_s0 |->
+      (snp_lb_ram_rd_s0.line_onehot == (NUM_LINES'(1) << snp_lb_ram_rd_s0.line)));
+
+  own_out_line_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lb_ace_own_valid_q |-> (ownq_out_line_onehot_q == (NUM_LINES'(1) << lb_ace_own_q.line)));
+
+  wr_out_line_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrq_out_valid_q |-> (wrq_out_line_onehot_q == (NUM_LINES'(1) << lb_ace_wr_q.line)));
 
   // PLACEMENT
   one_piece_per_cycle_a :
@@ -124,12 +185,22 @@ module hb_line_buffer_checker
   // SNOOP SIDE
   // The take comes one cycle after the captured state, so an issued
   // WriteBack may see its B in the take cycle.
+  logic [NUM_LINES-1:0] evicting_s0;
+  logic [NUM_LINES-1:0] writing_s0;
+  logic [NUM_LINES-1:0] resp_lines_s0;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NUM_LINES; l++) begin
+      evicting_s0[l] = (line_all_state_q[l] == LINE_EVICTING);
+      writing_s0[l]  = evicting_s0[l] || (line_all_state_q[l] == LINE_NC_WRITING);
+    end
+    resp_lines_s0 = ace_lb_wr_resp_valid_q ? ace_lb_wr_resp_q.line_onehot : '0;
+  end
+
   snoop_take_hits_held_line_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      snp_lb_take_valid_s1 |-> (lb_snp_line_owned_s0[snp_lb_take_s1.line]
-          || lb_snp_line_wb_issued_s0[snp_lb_take_s1.line]
-          || ((line_all_state_q[snp_lb_take_s1.line] == LINE_EVICTING)
-              && ace_lb_wr_resp_valid_q && (ace_lb_wr_resp_q.line == snp_lb_take_s1.line))));
+      snp_lb_take_valid_s1 |-> (((lb_snp_line_owned_s0 | lb_snp_line_wb_issued_s0
+          | (evicting_s0 & resp_lines_s0)) & snp_lb_take_s1.line_onehot) != '0));
 
   no_commit_in_lookup_cycle_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -138,7 +209,7 @@ module hb_line_buffer_checker
   snoop_invalidates_owned_line_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       (snp_lb_take_valid_s1 && snp_lb_take_s1.invalidate)
-      |-> lb_snp_line_owned_s0[snp_lb_take_s1.line]);
+      |-> ((lb_snp_line_owned_s0 & snp_lb_take_s1.line_onehot) != '0));
 
   snoop_read_first_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -169,8 +240,7 @@ module hb_line_buffer_checker
 
   wr_resp_to_writing_line_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ace_lb_wr_resp_valid_q |-> ((line_all_state_q[ace_lb_wr_resp_q.line] == LINE_EVICTING)
-          || (line_all_state_q[ace_lb_wr_resp_q.line] == LINE_NC_WRITING)));
+      ace_lb_wr_resp_valid_q |-> ((ace_lb_wr_resp_q.line_onehot & ~writing_s0) == '0));
 
   read_data_follows_request_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -364,9 +434,10 @@ module hb_line_buffer_checker
   err_count_t err_events_s0;
   logic       fatal_record_s0;
 
-  assign own_err_event_s0 = ace_lb_fill_valid_q && ace_lb_fill_q.last && ace_lb_fill_q.err &&
-      (line_all_state_q[ace_lb_fill_q.line] == LINE_REQUESTED);
-  assign wr_err_event_s0 = ace_lb_wr_resp_valid_q && ace_lb_wr_resp_q.err;
+  assign own_err_event_s0 = ace_lb_fill_valid_q && ace_lb_fill_q.last
+      && (ace_lb_fill_q.err_onehot != '0)
+      && (line_all_state_q[ace_lb_fill_q.line] == LINE_REQUESTED);
+  assign wr_err_event_s0 = ace_lb_wr_resp_valid_q && (ace_lb_wr_resp_q.err_onehot != '0);
   assign err_events_s0 = ERR_INC_W'(own_err_event_s0) + ERR_INC_W'(wr_err_event_s0);
   assign fatal_record_s0 = lb_reg_err_q.valid && (lb_reg_err_q.code == ERR_FATAL_STATE);
 
@@ -411,10 +482,12 @@ bind hb_line_buffer hb_line_buffer_checker u_hb_line_buffer_checker (
     .lb_trk_owned_set_q      (lb_trk_owned_set_q),
     .lb_ace_own_valid_q      (lb_ace_own_valid_q),
     .lb_ace_own_q            (lb_ace_own_q),
+    .ownq_out_line_onehot_q  (ownq_out_line_onehot_q),
     .ace_lb_own_ready_s0     (ace_lb_own_ready_s0),
     .lb_ace_wr_valid_s0      (lb_ace_wr_valid_s0),
     .wrq_out_valid_q         (wrq_out_valid_q),
     .lb_ace_wr_q             (lb_ace_wr_q),
+    .wrq_out_line_onehot_q   (wrq_out_line_onehot_q),
     .ace_lb_wr_ready_s0      (ace_lb_wr_ready_s0),
     .wrq_load_s0             (u_wr_queue.load_s0),
     .wrq_class_valid_s0      (u_wr_queue.head_valid_s0),
@@ -425,12 +498,16 @@ bind hb_line_buffer hb_line_buffer_checker u_hb_line_buffer_checker (
     .ace_lb_wr_resp_valid_q  (ace_lb_wr_resp_valid_q),
     .ace_lb_wr_resp_q        (ace_lb_wr_resp_q),
     .ace_lb_ram_rd_valid_s0  (ace_lb_ram_rd_valid_s0),
+    .ace_lb_ram_rd_s0        (ace_lb_ram_rd_s0),
     .lb_ace_ram_rd_ready_s0  (lb_ace_ram_rd_ready_s0),
     .lb_ace_ram_data_valid_s1(lb_ace_ram_data_valid_s1),
     .snp_lb_freeze_s0        (snp_lb_freeze_s0),
     .snp_lb_take_valid_s1    (snp_lb_take_valid_s1),
     .snp_lb_take_s1          (snp_lb_take_s1),
+    .lock_valid_q            (u_state.lock_valid_q),
+    .lock_line_onehot_q      (u_state.lock_line_onehot_q),
     .snp_lb_ram_rd_valid_s0  (snp_lb_ram_rd_valid_s0),
+    .snp_lb_ram_rd_s0        (snp_lb_ram_rd_s0),
     .lb_snp_ram_rd_ready_s0  (lb_snp_ram_rd_ready_s0),
     .lb_snp_ram_data_valid_s1(lb_snp_ram_data_valid_s1),
     .lb_snp_line_owned_s0    (lb_snp_line_owned_s0),

@@ -59,13 +59,14 @@ module hb_ownership_checker
   logic refill_s0;
   logic [NUM_LINES-1:0] line_owns_s0;
 
-  assign own_fire_s0     = lb_ace_own_valid_q && ace_lb_own_ready_s0;
-  assign wr_fire_s0      = lb_ace_wr_valid_s0 && ace_lb_wr_ready_s0;
-  assign wr_line_op_s0   = (lb_ace_wr_q.op == WR_WRITE_BACK) || (lb_ace_wr_q.op == WR_EVICT);
-  assign fill_ok_last_s0 = ace_lb_fill_valid_q && ace_lb_fill_q.last && !ace_lb_fill_q.err;
-  assign steal_s0        = snp_lb_take_valid_s1 && snp_lb_take_s1.invalidate;
-  assign fill_last_s0    = ace_lb_fill_valid_q && ace_lb_fill_q.last;
-  assign refill_s0       = fill_ok_last_s0 && taken_q[ace_lb_fill_q.line];
+  assign own_fire_s0 = lb_ace_own_valid_q && ace_lb_own_ready_s0;
+  assign wr_fire_s0 = lb_ace_wr_valid_s0 && ace_lb_wr_ready_s0;
+  assign wr_line_op_s0 = (lb_ace_wr_q.op == WR_WRITE_BACK) || (lb_ace_wr_q.op == WR_EVICT);
+  assign fill_ok_last_s0 = ace_lb_fill_valid_q && ace_lb_fill_q.last
+      && (ace_lb_fill_q.err_onehot == '0);
+  assign steal_s0 = snp_lb_take_valid_s1 && snp_lb_take_s1.invalidate;
+  assign fill_last_s0 = ace_lb_fill_valid_q && ace_lb_fill_q.last;
+  assign refill_s0 = fill_ok_last_s0 && taken_q[ace_lb_fill_q.line];
 
   // OWNED OR EVICTING WITH NO WRITE TAKEN
   always_comb begin
@@ -91,7 +92,7 @@ module hb_ownership_checker
           taken_q[l]      <= 1'b0;
           refilled_q[l]   <= taken_q[l];
           grant_addr_q[l] <= req_addr_q[l];
-        end else if (steal_s0 && (snp_lb_take_s1.line == LINE_IDX_W'(l))) begin
+        end else if (steal_s0 && snp_lb_take_s1.line_onehot[l]) begin
           granted_q[l]  <= 1'b0;
           taken_q[l]    <= 1'b1;
           refilled_q[l] <= 1'b0;
@@ -115,7 +116,7 @@ module hb_ownership_checker
         own_open_q[lb_ace_own_q.line] <= 1'b1;
         own_op_q[lb_ace_own_q.line]   <= lb_ace_own_q.op;
       end
-      if (ace_lb_wr_resp_valid_q) wr_open_q[ace_lb_wr_resp_q.line] <= 1'b0;
+      if (ace_lb_wr_resp_valid_q) wr_open_q <= wr_open_q & ~ace_lb_wr_resp_q.line_onehot;
       if (wr_fire_s0) wr_open_q[lb_ace_wr_q.line] <= 1'b1;
     end
   end

@@ -157,8 +157,8 @@ module hb_snoop_checker
   // No snoop meets an owned line whose RACK still waits for eligible writes
   rack_hold_never_snooped_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (snp_lb_take_valid_s1 && lb_snp_line_owned_s0[snp_lb_take_s1.line])
-      |-> !trk_lb_rack_hold_s0[snp_lb_take_s1.line]);
+      (snp_lb_take_valid_s1 && ((lb_snp_line_owned_s0 & snp_lb_take_s1.line_onehot) != '0))
+      |-> ((trk_lb_rack_hold_s0 & snp_lb_take_s1.line_onehot) == '0));
 
   // COVERAGE
   steal_c :

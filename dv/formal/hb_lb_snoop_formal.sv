@@ -15,7 +15,8 @@ module hb_lb_snoop_formal
     input logic                         ace_lb_fill_valid_q,
     input fill_t                        ace_lb_fill_q,
     input logic                         ace_lb_wr_resp_valid_q,
-    input wr_resp_t                     ace_lb_wr_resp_q,
+    input logic       [ LINE_IDX_W-1:0] wr_resp_line,            // line of the write response
+    input logic                         wr_resp_err,
     input logic       [  NUM_LINES-1:0] rdp_lb_line_close_s0,
     input rd_line_t   [  NUM_PORTS-1:0] rdp_lb_wait_q,
     input logic       [NUM_WINDOWS-1:0] reg_lb_close_windows_q,
@@ -102,6 +103,10 @@ module hb_lb_snoop_formal
   logic snp_lb_ram_rd_valid_s0;
   ram_rd_t snp_lb_ram_rd_s0;
   err_event_t snp_reg_err_q;
+  wr_resp_t ace_lb_wr_resp_q;
+
+  assign ace_lb_wr_resp_q.line_onehot = NUM_LINES'(1) << wr_resp_line;
+  assign ace_lb_wr_resp_q.err_onehot  = wr_resp_err ? ace_lb_wr_resp_q.line_onehot : '0;
 
   // ENVIRONMENT STATE
   logic init_q = 1'b1;
@@ -156,6 +161,7 @@ module hb_lb_snoop_formal
   logic grant_match_bad_s0;
   logic capture_bad_s0;
   logic wait_bad_s0;
+  logic copy_bad_s0;
 
   hb_line_buffer u_lb (
       .clk                     (clk),
@@ -280,14 +286,15 @@ module hb_lb_snoop_formal
   );
 
   // EVENTS
-  assign word_fire_s0    = ing_lb_word_valid_q & lb_ing_word_ready_s0;
-  assign own_fire_s0     = lb_ace_own_valid_q && ace_lb_own_ready_s0;
-  assign wr_fire_s0      = lb_ace_wr_valid_s0 && ace_lb_wr_ready_s0;
-  assign wr_line_op_s0   = (lb_ace_wr_q.op == WR_WRITE_BACK) || (lb_ace_wr_q.op == WR_EVICT);
-  assign fill_ok_last_s0 = ace_lb_fill_valid_q && ace_lb_fill_q.last && !ace_lb_fill_q.err;
-  assign steal_s0        = snp_lb_take_valid_s1 && snp_lb_take_s1.invalidate;
-  assign ac_fire_s0      = ace_acvalid && ace_acready;
-  assign refill_s0       = fill_ok_last_s0 && taken_q[ace_lb_fill_q.line];
+  assign word_fire_s0 = ing_lb_word_valid_q & lb_ing_word_ready_s0;
+  assign own_fire_s0 = lb_ace_own_valid_q && ace_lb_own_ready_s0;
+  assign wr_fire_s0 = lb_ace_wr_valid_s0 && ace_lb_wr_ready_s0;
+  assign wr_line_op_s0 = (lb_ace_wr_q.op == WR_WRITE_BACK) || (lb_ace_wr_q.op == WR_EVICT);
+  assign fill_ok_last_s0 = ace_lb_fill_valid_q && ace_lb_fill_q.last
+      && (ace_lb_fill_q.err_onehot == '0);
+  assign steal_s0 = snp_lb_take_valid_s1 && snp_lb_take_s1.invalidate;
+  assign ac_fire_s0 = ace_acvalid && ace_acready;
+  assign refill_s0 = fill_ok_last_s0 && taken_q[ace_lb_fill_q.line];
 
   // INPUT CONSTRAINTS
   always_ff @(posedge clk) begin
@@ -320,6 +327,7 @@ module hb_lb_snoop_formal
         assume (!entry_q[ing_lb_word_q[p].trk].done);
         assume (entry_q[ing_lb_word_q[p].trk].port == PORT_IDX_W'(p));
         assume (ing_lb_word_q[p].line == entry_q[ing_lb_word_q[p].trk].line);
+        assume (ing_lb_word_q[p].line_onehot == (NUM_LINES'(1) << ing_lb_word_q[p].line));
         assume (ing_lb_word_q[p].word == entry_q[ing_lb_word_q[p].trk].next_word);
         assume (ing_lb_word_q[p].piece_end
             == (ing_lb_word_q[p].word == entry_q[ing_lb_word_q[p].trk].last_word));
@@ -339,6 +347,8 @@ module hb_lb_snoop_formal
     if (ace_lb_fill_valid_q) begin
       assume (own_active_q[ace_lb_fill_q.line]);
       assume (ace_lb_fill_q.line_onehot == (NUM_LINES'(1) << ace_lb_fill_q.line));
+      assume ((ace_lb_fill_q.err_onehot == '0)
+          || (ace_lb_fill_q.err_onehot == ace_lb_fill_q.line_onehot));
       assume (ace_lb_fill_q.word == own_beat_q[ace_lb_fill_q.line]);
       assume (ace_lb_fill_q.has_data == (own_op_q[ace_lb_fill_q.line] == OWN_READ_UNIQUE));
       assume (ace_lb_fill_q.last == ((own_op_q[ace_lb_fill_q.line] == OWN_MAKE_UNIQUE)
@@ -348,9 +358,7 @@ module hb_lb_snoop_formal
 
   // write responses only for an issued write
   always_comb begin
-    if (ace_lb_wr_resp_valid_q) assume (wr_active_q[ace_lb_wr_resp_q.line]);
-    if (ace_lb_wr_resp_valid_q)
-      assume (ace_lb_wr_resp_q.line_onehot == (NUM_LINES'(1) << ace_lb_wr_resp_q.line));
+    if (ace_lb_wr_resp_valid_q) assume (wr_active_q[wr_resp_line]);
   end
 
   // AC held stable until accepted
@@ -410,7 +418,7 @@ module hb_lb_snoop_formal
         own_op_q[lb_ace_own_q.line]     <= lb_ace_own_q.op;
         own_beat_q[lb_ace_own_q.line]   <= '0;
       end
-      if (ace_lb_wr_resp_valid_q) wr_active_q[ace_lb_wr_resp_q.line] <= 1'b0;
+      if (ace_lb_wr_resp_valid_q) wr_active_q[wr_resp_line] <= 1'b0;
       if (wr_fire_s0) wr_active_q[lb_ace_wr_q.line] <= 1'b1;
     end
   end
@@ -433,7 +441,7 @@ module hb_lb_snoop_formal
           taken_q[l]      <= 1'b0;
           refilled_q[l]   <= taken_q[l];
           grant_addr_q[l] <= req_addr_q[l];
-        end else if (steal_s0 && (snp_lb_take_s1.line == LINE_IDX_W'(l))) begin
+        end else if (steal_s0 && snp_lb_take_s1.line_onehot[l]) begin
           granted_q[l]  <= 1'b0;
           taken_q[l]    <= 1'b1;
           refilled_q[l] <= 1'b0;
@@ -562,6 +570,19 @@ module hb_lb_snoop_formal
     end
   end
 
+  // one-hot copies of a line index: request registers, snoop lock, CD read
+  always_comb begin
+    logic [NUM_LINES-1:0] lock_line;
+    lock_line = u_lb.u_state.lock_line_onehot_q;
+    copy_bad_s0 = (lb_ace_own_valid_q
+        && (u_lb.ownq_out_line_onehot_q != (NUM_LINES'(1) << lb_ace_own_q.line)))
+        || (u_lb.wrq_out_valid_q
+        && (u_lb.wrq_out_line_onehot_q != (NUM_LINES'(1) << lb_ace_wr_q.line)))
+        || (u_lb.u_state.lock_valid_q && ((lock_line == '0)
+        || ((lock_line & (lock_line - 1'b1)) != '0)))
+        || (u_snp.rd_busy_q && (u_snp.rd_line_onehot_q != (NUM_LINES'(1) << u_snp.rd_line_q)));
+  end
+
   // CR wait follows the lookup by one cycle
   always_comb begin
     wait_bad_s0 = u_snp.lookup_valid_q && !(waiting_q && (age_q == AGE_W'(1)) && !ace_crvalid);
@@ -624,6 +645,9 @@ module hb_lb_snoop_formal
 
   cr_wait_ap :
   assert property (@(posedge clk) !rst_n || !wait_bad_s0);
+
+  line_copies_ap :
+  assert property (@(posedge clk) !rst_n || !copy_bad_s0);
 
   // REACHABILITY
   refill_after_take_cp :

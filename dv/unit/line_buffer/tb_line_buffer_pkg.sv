@@ -549,6 +549,7 @@ package tb_line_buffer_pkg;
           word_offered[p] = 1;
           wt.trk = TRK_IDX_W'(wd.piece.trk);
           wt.line = LINE_IDX_W'(wd.piece.line);
+          wt.line_onehot = NUM_LINES'(1) << wd.piece.line;
           wt.word = WORD_IDX_W'(wd.word);
           wt.strb = wd.strb;
           wt.data = wd.data;
@@ -635,7 +636,7 @@ package tb_line_buffer_pkg;
           ft.has_data = !fj.make_unique;
           ft.data = fj.make_unique ? '0 : mem[fj.addr][ACE_DATA_W*fj.beat+:ACE_DATA_W];
           ft.last = fj.make_unique || fj.beat == WORDS_PER_LINE - 1;
-          ft.err = ft.last && fj.err;
+          ft.err_onehot = (ft.last && fj.err) ? ft.line_onehot : '0;
           ft.pass_dirty = ft.last && fj.pass_dirty;
         end
         vif.ace_lb_fill_valid_q = (fill_now != null);
@@ -647,9 +648,8 @@ package tb_line_buffer_pkg;
         wr_resp_t rt = '0;
         if (resp_q.size() != 0 && resp_q[0].due <= cycle) begin
           resp_now = resp_q[0];
-          rt.line  = resp_now.req.line;
           rt.line_onehot = NUM_LINES'(1) << resp_now.req.line;
-          rt.err   = resp_now.err;
+          rt.err_onehot = resp_now.err ? rt.line_onehot : '0;
         end
         vif.ace_lb_wr_resp_valid_q = (resp_now != null);
         vif.ace_lb_wr_resp_q = rt;
@@ -661,6 +661,7 @@ package tb_line_buffer_pkg;
         if (wjobs.size() != 0 && rng.chance(rd_pct)) begin
           rd_drive = 1;
           rr.line = wjobs[0].req.line;
+          rr.line_onehot = NUM_LINES'(1) << wjobs[0].req.line;
           rr.word = WORD_IDX_W'(wjobs[0].issued);
           rr.pending = (wjobs[0].req.op == WR_WRITE_NO_SNOOP);
         end
@@ -704,11 +705,12 @@ package tb_line_buffer_pkg;
       if (snp_phase < 0 && snoops_done < snoops_planned) plan_snoop();
 
       vif.snp_lb_take_valid_s1 = snp_take;
-      vif.snp_lb_take_s1.line = LINE_IDX_W'(snp_line);
+      vif.snp_lb_take_s1.line_onehot = NUM_LINES'(1) << snp_line;
       vif.snp_lb_take_s1.invalidate = snp_take && snp_invalidate;
       vif.snp_lb_unlock_s0 = snp_unlock;
       vif.snp_lb_ram_rd_valid_s0 = snp_rd_drive;
       vif.snp_lb_ram_rd_s0.line = LINE_IDX_W'(snp_line);
+      vif.snp_lb_ram_rd_s0.line_onehot = NUM_LINES'(1) << snp_line;
       vif.snp_lb_ram_rd_s0.word = WORD_IDX_W'(snp_rd_word);
       vif.snp_lb_ram_rd_s0.pending = 1'b0;
     endfunction
