@@ -50,7 +50,7 @@ Each write takes a 64-byte line buffer, gains Unique ownership of its line witho
 ## Changes since 1.1
 
 - The SDC gives both clocks a setup uncertainty for a 1% cycle-to-cycle jitter of the 80 MHz source (0.125 ns). Before the clock tree exists, the bridge's clock also carries the largest insertion spread of the latest layout's tree (0.751 ns) for setup and hold, and the layout drops that term once the tree is built. A 0.05 ns hold margin covers the tree's on-chip variation. Every output drives a peer flop's D pin and 200 um of wire (0.037 pF), and every data input is driven by a flop of the library.
-- With that SDC, the path from a tracker entry through the retire pick and the line state to the ownership request queue missed timing. The queue's head hold is now formed for the head line alone, which Yosys proves equivalent to the old logic. Fill beats carry their line as one bit per line too, so the fill's line index no longer drives the select of every line's mask.
+- With that SDC, `make synth` meets the clock at full size. A line that one unit names to the line buffer's per-line logic arrives as one bit per line, fills and write responses give their error as the line's bit, and the line buffer's request registers and snoop lock keep one-hot copies of their lines, so no register bit drives every line. The error log selects its address with the response's own per-line event. The ownership queue's head hold is formed for the head line alone, the tracker selects its retiring entry with a one-hot pick, and the allocation stage applies the hold-back of full lines itself instead of reading it back from the eviction unit.
 - The testbench checks commit order through every stream link. Order is transitive through strict writes of other IDs, each piece gets an earliest commit cycle from the writes it is ordered behind, and snoop data, WriteBack data, each WriteNoSnoop and each device B are checked against it. The new test `order_chain` forms a chain linked only through a strict write of another ID.
 - The interface specification now settles reads of write-only registers, when a read reorder slot is freed, the ranges and window offsets that depend on the build's sizes, a `DRAIN_TIMEOUT` lowered during a drain, a `DROP_STICKY` clear against writes in flight, error read bursts, what ends an apply and when software sees it, and the overlap of a window whose last page is below its first.
 - Every make target covers each block that has it, and `BLOCK=iocb` or `BLOCK=l2` runs it for one.
@@ -104,13 +104,13 @@ Each write takes a 64-byte line buffer, gains Unique ownership of its line witho
 | `make pnr` | OpenROAD flow layout at the reduced sizes, then `syn/pnr_report.sh` prints routing, DRC, slack at both corners and area by unit, failing on a missing or unparsed report (outside CI, several hours, see known issue 1) |
 | `make gate` | gate-level checks of the layout build: reset from X in Icarus with every control output known, and `smoke` on the netlist in Verilator (outside CI, after `make pnr` or with `GATE_NETLIST`) |
 
-Every target above runs for each block that has it, and `BLOCK=iocb` or `BLOCK=l2` runs it for one block only. The shared L2 has `make lint`, `make elab`, `make test` and `make model` so far, and asking for another of its targets fails with a message. The test command is `make test`. CI runs `.ci/run`, which installs what is missing and runs lint, elab, test, formal, coverage and mutants. For release 1.1 the whole run took 67 minutes on 8 cores shared with a soak, the gate-level checks and a layout (lint 11 s, elab 14 s, test 721 s, formal 337 s, coverage 16 s, mutants 2,933 s). On the current tree, on 8 cores, lint took 13 s, elab 14 s, test 1,600 s (of which the L2 benches about 13 minutes, most of it one compile of the snoop bench), formal 152 s and coverage 7 s. The planted-bug runs of that run had not finished when these figures were taken (known issue 30). Rumur is installed with `apt-get install rumur` for `make model`.
+Every target above runs for each block that has it, and `BLOCK=iocb` or `BLOCK=l2` runs it for one block only. The shared L2 has `make lint`, `make elab`, `make test` and `make model` so far, and asking for another of its targets fails with a message. The test command is `make test`. CI runs `.ci/run`, which installs what is missing and runs lint, elab, test, formal, coverage and mutants. For release 1.1 the whole run took 67 minutes on 8 cores shared with a soak, the gate-level checks and a layout (lint 11 s, elab 14 s, test 721 s, formal 337 s, coverage 16 s, mutants 2,933 s). On the current tree, on 8 cores, lint took 13 s, elab 14 s, test 1,600 s (of which the L2 benches about 13 minutes, most of it one compile of the snoop bench), formal 152 s and coverage 7 s. The planted-bug runs of that run had not finished when these figures were taken (known issue 29). Rumur is installed with `apt-get install rumur` for `make model`.
 
 The full-size bridge is synthesized and timed by `make synth` only. `make pnr` lays it out at reduced sizes (`HB_SIZE=reduced` in `syn/config.mk`: 4 line buffers, 4 write trackers, 4 address windows and 4 read reorder slots). That build also sets 2-bit AXI IDs (`HB_AXI_ID_W=2`) and an 8-beat W buffer (`HB_WBUF_DEPTH=8`), keeps every other port width and all 12 SRAM macros, and comes to 61,066 cells after synthesis (12 of them the macros), above the 40,000 the flow lays out comfortably (known issue 3).
 
 ## Measured results
 
-Figures from the runs of release 1.1, each on a clean clone with an empty HOME, except where a row says otherwise. `make soak`, `make test TB_SIZE=reduced`, `make gate`, `make pnr` and `make model` have not run since 1.1, so their rows describe the 1.1 tree. `make test` (bridge, 230 runs) and `make synth` ran on the current RTL, `make synth` outside the project's CI in a copy of the tree with the current SDC and RTL. The `.ci/run` figures below the table are the 1.1 run's. Synthesis timing comes from the unplaced netlist, so its paths carry no wire delay, and a net that synthesis leaves unbuffered carries its whole load.
+Figures from the runs of release 1.1, each on a clean clone with an empty HOME, except where a row says otherwise. `make soak`, `make gate`, `make pnr` and `make model` have not run since 1.1, so their rows describe the 1.1 tree. `make test` (bridge, 230 runs), `make test TB_SIZE=reduced`, `make formal` and `make synth` ran on the current RTL, `make synth` outside the project's CI in a copy of the tree with the current SDC and RTL. The `.ci/run` figures below the table are the 1.1 run's. Synthesis timing comes from the unplaced netlist, so its paths carry no wire delay, and a net that synthesis leaves unbuffered carries its whole load.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
@@ -121,20 +121,20 @@ Figures from the runs of release 1.1, each on a clean clone with an empty HOME, 
 | apply time with backpressure (outside the target's conditions) | none | longest 77 to 167 cycles (`reconfig_random`), up to 1,020 cycles (`system_random` in `make test`), 1,237 (`hunt_combined`), up to 2,000 cycles per seed in `make soak` | `make test`, `make soak` |
 | snoop CR after the AC handshake | at most 4 cycles | 2 cycles | `make test` (coherence tests), `make formal` (`cr_bound`) |
 | regression | every run passes | 230 of 230 runs pass, no known failure listed | `make test` |
-| regression at the layout's reduced sizes | none set | 141 runs pass, 39 skip with their reasons (known issue 21), none fail | `make test TB_SIZE=reduced` |
+| regression at the layout's reduced sizes | none set | 143 runs pass, 39 skip with their reasons (known issue 21), none fail | `make test TB_SIZE=reduced` |
 | system test soak | every seed passes | `system_random` seeds 1 to 200 and `apply_bound_random` seeds 1 to 100: all 300 pass. The run was split in two invocations of the target on one build (seeds 1 to 81 of `system_random`, then the rest), to give it more parallel runs once the CI run had finished | `make soak` |
-| formal proofs | every property proved | 69 of 69 in 337 s: tracker ordering over bursts, exactly once, drop, placement, progress and the retire report (9, each unbounded at 4 entries and to depth 10 at full size, 18 results), CR bound (2, unbounded at 4 lines), apply bound (2, unbounded by k-induction at 2 windows), epoch switch only with the changing windows' lines closed and the affected ports idle (2, unbounded at 2 windows), unknown class-0 R and B IDs at reduced sizes (4, unbounded at 4 lines), exclusive ownership, WriteBack only from owned lines, no WriteBack of a taken line and the CR bound per line with 9 strengthening invariants (13, each unbounded by k-induction at 2 and at 4 lines, 26 results), a second fill after a snoop and its WriteBack (2 covers, reached), one B per AW in AW order per port, no B while a piece of its burst is live, B entries per burst, W beats consumed once and the decode table per burst (8, depth 16 at 4 entries and 2 lines) and 5 covers that reach those checks | `make formal` |
+| formal proofs | every property proved | 71 of 71 in 195 s on the current RTL: tracker ordering over bursts, exactly once, drop, placement, progress and the retire report (9, each unbounded at 4 entries and to depth 10 at full size, 18 results), CR bound (2, unbounded at 4 lines), apply bound (2, unbounded by k-induction at 2 windows), epoch switch only with the changing windows' lines closed and the affected ports idle (2, unbounded at 2 windows), unknown class-0 R and B IDs at reduced sizes (4, unbounded at 4 lines), exclusive ownership, WriteBack only from owned lines, no WriteBack of a taken line and the CR bound per line with 10 strengthening invariants (14, each unbounded by k-induction at 2 and at 4 lines, 28 results), a second fill after a snoop and its WriteBack (2 covers, reached), one B per AW in AW order per port, no B while a piece of its burst is live, B entries per burst, W beats consumed once and the decode table per burst (8, depth 16 at 4 entries and 2 lines) and 5 covers that reach those checks | `make formal` |
 | line and branch coverage of `rtl/` | at least 90% | 99.6% of lines (2,026 of 2,034), 98.6% of branches (3,180 of 3,224), exclusions with reasons, 1 cover point not reached (known issue 4) | `make coverage` |
 | planted test bugs | every row killed, at most two waived | 34 rows: 32 killed, 2 waived as equivalent with their reasons (m16, m33), none timed out or left unbuilt. m38 and m39, drawn to replace the rows of the removed FIFO flush input, are among the killed | `make mutants` |
 | protocol models | no error within five minutes | message model at two streams and four lines, a stream's second piece may join the first piece's burst: 911,598 states, no error, 94 s. Pipeline model with a two-piece burst and per-burst B entries: 97,887 states, no error, 55 s | `make model` |
-| setup slack at 12.5 ns, slow corner, unplaced | at least 0 ns | missed (known issue 25). -5.302 ns, TNS -33,086 ns, with the SDC's clock uncertainty, output load and input drive, the bridge's clock at the late insertion delay (2.086 ns), which also times the outputs (ports +4.396 ns). Input paths with the clock at the early figure (0.903 ns): +2.668 ns. The failing paths start at the fill register's line index, which synthesis leaves unbuffered where it meets the line buffer's per-line logic. Release 1.1's RTL timed with this SDC: -0.273 ns | `make synth` |
-| cells and area, full size | none set | 304,839 cells, 5.81 mm2 (line buffer 154,683 cells, RAM macros 1.16 mm2) | `make synth` |
+| setup slack at 12.5 ns, slow corner, unplaced | at least 0 ns | +0.341 ns, TNS 0, with the SDC's clock uncertainty, output load and input drive, the bridge's clock at the late insertion delay (2.086 ns), which also times the outputs (ports +4.605 ns). Input paths with the clock at the early figure (0.903 ns): +2.766 ns. The worst path runs from a tracker entry through the retire pick and the line state to the ownership request queue. No register other than the reset synchronizer drives more than 18 loads | `make synth` |
+| cells and area, full size | none set | 304,272 cells, 5.73 mm2 (line buffer 149,776 cells, RAM macros 1.16 mm2) | `make synth` |
 | layout at reduced sizes | every net routed, no DRC violation, no negative slack at either corner | missed after three attempts, no routed result (known issue 1). Third attempt, on a 2,200 um die: clock insertion 1.669 to 2.420 ns (slow) and 0.978 to 1.633 ns (fast), setup +0.01 ns and hold +0.20 ns after the clock tree repair, global routing with no overflow at 16.8% usage, setup +0.01 ns and hold +0.20 ns at the worse corner on global-route parasitics after the antenna repair and the second repair, one antenna violation left to the detailed router. Detailed routing had 78,486 violations after its first pass and 50,908 after its second (of up to 64), and was stopped in its third pass after about two hours and ten minutes of routing. Best clock spread remains the first attempt's 0.52 ns (slow) and 0.48 ns (fast) on the 1,800 um die | `make pnr` |
 | gate-level, netlists of the layout build | every control output known after reset from X, one top-level test passes | passes on two netlists of the third layout attempt: the netlist written from its database after global routing by OpenROAD `write_verilog` outside the project's targets (placed, with the clock tree and every repair buffer, 77,207 cells) and its synthesized netlist. On each, every control output is known after reset from X in Icarus and every valid and ready is low in reset, and `smoke` passes on the flattened netlist in Verilator with flops starting at 1, memory compared with the reference model (938 s and 777 s). Not run on a routed netlist, for there is none (known issue 2) | `make gate` (with `GATE_NETLIST` set to each netlist) |
 
 ## Shared L2 (hb_l2)
 
-The shared L2 is the cluster's point of coherency: a 128 KiB, 8-way, inclusive, write-back cache with 64-byte lines, whose snoop filter records for every line which of its five ACE agents (four cores and the bridge) may hold it. It is a block of its own, usable without the bridge, with one AXI4 port to memory and APB registers. The work so far is the specification, the protocol models, the shared definitions and five of its units. There is no top yet (known issue 26).
+The shared L2 is the cluster's point of coherency: a 128 KiB, 8-way, inclusive, write-back cache with 64-byte lines, whose snoop filter records for every line which of its five ACE agents (four cores and the bridge) may hold it. It is a block of its own, usable without the bridge, with one AXI4 port to memory and APB registers. The work so far is the specification, the protocol models, the shared definitions and five of its units. There is no top yet (known issue 25).
 
 ```
  cores 0..3, bridge                                                  memory
@@ -153,22 +153,22 @@ The shared L2 is the cluster's point of coherency: a 128 KiB, 8-way, inclusive, 
 | Murphi models `model/hb_l2_message.m`, `model/hb_l2_pipeline.m`, `doc/l2_protocol_models.rst` | no error, every planted fault found (hand runs with the commands of `make model BLOCK=l2`) |
 | package `rtl/hb_l2_pkg.sv`, SECDED codec, RAM wrappers with IHP SG13G2 macros under `HB_IHP_SRAM` | unit benches pass, also on the macros' own models |
 | register unit `hb_l2_regs`, transaction table `hb_l2_txn` | unit benches pass |
-| snoop unit `hb_l2_snoop` | 8 of 10 bench runs pass (known issue 27) |
-| lookup lane `hb_l2_pipe` | 4 of 11 bench runs pass (known issue 27) |
+| snoop unit `hb_l2_snoop` | 8 of 10 bench runs pass (known issue 26) |
+| lookup lane `hb_l2_pipe` | 4 of 11 bench runs pass (known issue 26) |
 | port, data, memory and walker units, top `hb_l2`, system test with the bridge | not started |
 
 `rtl/hb_l2.f` lists the units that exist. `make lint BLOCK=l2` and `make elab BLOCK=l2` take each of them as its own top until the L2 top exists, and `make test BLOCK=l2` runs the unit benches of `dv/tests/cases/l2_regression.list`. The sizes are package constants with overridable defaults (`HB_L2_SETS`, `HB_L2_WAYS`, `HB_L2_TXN`).
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| unit benches | every run passes | 60 of 69 runs pass, 9 listed as known failures (known issue 27) | `make test BLOCK=l2` |
+| unit benches | every run passes | 60 of 69 runs pass, 9 listed as known failures (known issue 26) | `make test BLOCK=l2` |
 | planted test bugs | every row killed, at most two waived | 4 rows of the codec and RAM wrappers: 2 killed, 2 waived as equivalent (m01, m02) | `make mutants BLOCK=l2` |
 | protocol models | no error within five minutes | message model 2,340,509 states, no error, 228 s on 2 threads. Pipeline model 2,132,671 states, no error, 153 s on 8 threads. Run by hand with the target's commands | `make model BLOCK=l2` |
 | the L2's performance targets | see `doc/l2_interface.rst`, Targets | not measured, no top yet | none yet |
 
 ## Known issues
 
-Every item below is a gap that the tests, the checks or a review found and that is not closed yet. None of them is a known data corruption or hang in the full-size bridge. Items 1 and 25 are missed targets, and items 26 to 29 concern the shared L2, which is not usable yet.
+Every item below is a gap that the tests, the checks or a review found and that is not closed yet. None of them is a known data corruption or hang in the full-size bridge. Item 1 is a missed target, and items 25 to 28 concern the shared L2, which is not usable yet.
 
 | # | issue | reason and state |
 |---|---|---|
@@ -196,9 +196,8 @@ Every item below is a gap that the tests, the checks or a review found and that 
 | 22 | slang stops on the testbench at `tb_top.sv`, where the upset test forces a value outside the apply state enum into the state register without a cast. | CI lints the design and its checkers with slang and builds the testbench with Verilator, which accepts it. |
 | 23 | Release 1.1 missed the layout sign-off. | `make pnr` has no routed result (item 1), so `make gate` has not run on a routed netlist (item 2). Every other check of the release ran on its tree and passed. |
 | 24 | A reordering of commits that never reaches a port is not seen by the testbench's own checks. | With the bound checkers left out and a planted fault that releases a write's ordering once the older write's line is owned, 50 of 182 top-level runs fail on a testbench check (6 before the earliest-commit check), and `random_mix 1`, `apply_bound_random 3` and `7` and `nc_long_burst_apply 1` still pass. In those runs the reordered writes reach no snoop, WriteBack, WriteNoSnoop or B before the older write commits, so no port shows them, and the bound assertion `retire_in_order_a` fires. Pieces are named in line data by byte values that no other writer gave, so narrow or overwritten writes can go unnamed. |
-| 25 | `make synth` misses the clock with the SDC's uncertainty, output load and input drive: -5.302 ns on the current RTL. | Two attempts at fixing it in the RTL. The first run (release 1.1 RTL) failed by 0.273 ns on the path from a tracker entry through the retire pick and the line state to the ownership request queue. Forming the queue's head hold for the head line alone (proved equivalent) and carrying fill and write-response lines as one-hot vectors left that path family at -0.137 ns, but each synthesis run then left a different line-index net of the ACE engine's registers unbuffered where it fans out into the line buffer's per-line logic (-6.331, -2.706 and -5.302 ns in the three runs after the first). With the write-response net cut out of the third run's netlist, the worst path is that family at -0.137 ns (TNS -0.612 ns). The paths are not fixed. |
-| 26 | The shared L2 is not usable yet. | It has no top, no port unit, data unit, memory unit or walker, no system test and no formal, coverage or synthesis targets. Its specification, models, package and five units are in the tree (see Shared L2). |
-| 27 | Nine L2 unit bench runs fail (`dv/tests/cases/l2_known_failures.list`). | Seven of the lookup lane's eleven (`set_locked`, `updates`, `exclusive`, `bypass`, `ecc`, `random`, `random_reset`) and two of the snoop unit's ten (`protocol` logs one error fewer than the model expects, `two_lanes` does not form its case). None is diagnosed yet, so each may be a fault of the RTL or of its bench. |
-| 28 | The planted-bug rows of the L2's register unit and transaction table are not drawn yet, although their benches pass. | The L2 table has the four rows of the SECDED codec and RAM wrappers, two of them waived as equivalent. The rows of the other units wait for their draw. |
-| 29 | Some L2 behaviour in the specification differs from the plan and waits for a decision. | Non-cacheable writes are split at line boundaries and issued only with all their W beats buffered, WriteUnique keeps the requester's snoop filter bit, an Evict from an unlisted agent is not logged, a transaction waits after a CR only for an unmerged WriteBack or WriteClean of that agent, and a WAIT_PRED request is not queued on its line in the transaction table, where the microarchitecture notes queue it. |
-| 30 | `.ci/run` on the current tree has not been seen to finish, and it does not fit the two-core budget. | Lint, elab, test, formal and coverage passed on a clean clone with an empty HOME (figures under Use). `make mutants` was still running when the figures were taken. The L2 bench builds run one after another and the snoop bench alone compiles for about 17 minutes, and the bridge's planted-bug runs took 2,933 s on 8 cores for release 1.1, so the whole run is well past ten minutes on 2 cores. |
+| 25 | The shared L2 is not usable yet. | It has no top, no port unit, data unit, memory unit or walker, no system test and no formal, coverage or synthesis targets. Its specification, models, package and five units are in the tree (see Shared L2). |
+| 26 | Nine L2 unit bench runs fail (`dv/tests/cases/l2_known_failures.list`). | Seven of the lookup lane's eleven (`set_locked`, `updates`, `exclusive`, `bypass`, `ecc`, `random`, `random_reset`) and two of the snoop unit's ten (`protocol` logs one error fewer than the model expects, `two_lanes` does not form its case). None is diagnosed yet, so each may be a fault of the RTL or of its bench. |
+| 27 | The planted-bug rows of the L2's register unit and transaction table are not drawn yet, although their benches pass. | The L2 table has the four rows of the SECDED codec and RAM wrappers, two of them waived as equivalent. The rows of the other units wait for their draw. |
+| 28 | Some L2 behaviour in the specification differs from the plan and waits for a decision. | Non-cacheable writes are split at line boundaries and issued only with all their W beats buffered, WriteUnique keeps the requester's snoop filter bit, an Evict from an unlisted agent is not logged, a transaction waits after a CR only for an unmerged WriteBack or WriteClean of that agent, and a WAIT_PRED request is not queued on its line in the transaction table, where the microarchitecture notes queue it. |
+| 29 | `.ci/run` on the current tree has not been seen to finish, and it does not fit the two-core budget. | Lint, elab, test, formal and coverage passed on a clean clone with an empty HOME (figures under Use). `make mutants` was still running when the figures were taken. The L2 bench builds run one after another and the snoop bench alone compiles for about 17 minutes, and the bridge's planted-bug runs took 2,933 s on 8 cores for release 1.1, so the whole run is well past ten minutes on 2 cores. |
