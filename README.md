@@ -104,7 +104,7 @@ Each write takes a 64-byte line buffer, gains Unique ownership of its line witho
 | `make pnr` | OpenROAD flow layout at the reduced sizes, then `syn/pnr_report.sh` prints routing, DRC, slack at both corners and area by unit, failing on a missing or unparsed report (outside CI, several hours, see known issue 1) |
 | `make gate` | gate-level checks of the layout build: reset from X in Icarus with every control output known, and `smoke` on the netlist in Verilator (outside CI, after `make pnr` or with `GATE_NETLIST`) |
 
-Every target above runs for each block that has it, and `BLOCK=iocb` or `BLOCK=l2` runs it for one block only. The shared L2 has `make lint`, `make elab`, `make test` and `make model` so far, and asking for another of its targets fails with a message. The test command is `make test`. CI runs `.ci/run`, which installs what is missing and runs lint, elab, test, formal, coverage and mutants. For release 1.1 the whole run took 67 minutes on 8 cores shared with a soak, the gate-level checks and a layout (lint 11 s, elab 14 s, test 721 s, formal 337 s, coverage 16 s, mutants 2,933 s). On the current tree, on 8 cores, lint took 13 s, elab 14 s, test 1,600 s (of which the L2 benches about 13 minutes, most of it one compile of the snoop bench), formal 152 s and coverage 7 s. The planted-bug runs of that run had not finished when these figures were taken (known issue 29). Rumur is installed with `apt-get install rumur` for `make model`.
+Every target above runs for each block that has it, and `BLOCK=iocb` or `BLOCK=l2` runs it for one block only. The shared L2 has `make lint`, `make elab`, `make test` and `make model` so far, and asking for another of its targets fails with a message. The test command is `make test`. CI runs `.ci/run`, which installs what is missing and runs lint, elab, test, formal, coverage and mutants. For release 1.1 the whole run took 67 minutes on 8 cores shared with a soak, the gate-level checks and a layout (lint 11 s, elab 14 s, test 721 s, formal 337 s, coverage 16 s, mutants 2,933 s). On the current tree, `.ci/run` on a clean clone with an empty HOME passed in 2,199 s on 8 cores (lint 13 s, elab 14 s, test 1,576 s, formal 199 s, coverage 7 s, mutants 390 s). Most of the test time goes to the L2 bench builds, which run one after another (known issue 29). Rumur is installed with `apt-get install rumur` for `make model`.
 
 The full-size bridge is synthesized and timed by `make synth` only. `make pnr` lays it out at reduced sizes (`HB_SIZE=reduced` in `syn/config.mk`: 4 line buffers, 4 write trackers, 4 address windows and 4 read reorder slots). That build also sets 2-bit AXI IDs (`HB_AXI_ID_W=2`) and an 8-beat W buffer (`HB_WBUF_DEPTH=8`), keeps every other port width and all 12 SRAM macros, and comes to 61,066 cells after synthesis (12 of them the macros), above the 40,000 the flow lays out comfortably (known issue 3).
 
@@ -200,4 +200,4 @@ Every item below is a gap that the tests, the checks or a review found and that 
 | 26 | Nine L2 unit bench runs fail (`dv/tests/cases/l2_known_failures.list`). | Seven of the lookup lane's eleven (`set_locked`, `updates`, `exclusive`, `bypass`, `ecc`, `random`, `random_reset`) and two of the snoop unit's ten (`protocol` logs one error fewer than the model expects, `two_lanes` does not form its case). None is diagnosed yet, so each may be a fault of the RTL or of its bench. |
 | 27 | The planted-bug rows of the L2's register unit and transaction table are not drawn yet, although their benches pass. | The L2 table has the four rows of the SECDED codec and RAM wrappers, two of them waived as equivalent. The rows of the other units wait for their draw. |
 | 28 | Some L2 behaviour in the specification differs from the plan and waits for a decision. | Non-cacheable writes are split at line boundaries and issued only with all their W beats buffered, WriteUnique keeps the requester's snoop filter bit, an Evict from an unlisted agent is not logged, a transaction waits after a CR only for an unmerged WriteBack or WriteClean of that agent, and a WAIT_PRED request is not queued on its line in the transaction table, where the microarchitecture notes queue it. |
-| 29 | `.ci/run` on the current tree has not been seen to finish, and it does not fit the two-core budget. | Lint, elab, test, formal and coverage passed on a clean clone with an empty HOME (figures under Use). `make mutants` was still running when the figures were taken. The L2 bench builds run one after another and the snoop bench alone compiles for about 17 minutes, and the bridge's planted-bug runs took 2,933 s on 8 cores for release 1.1, so the whole run is well past ten minutes on 2 cores. |
+| 29 | `.ci/run` takes about 37 minutes on 8 cores, well past the ten-minute aim, and has not been timed on 2 cores. | The L2 bench builds run one after another, and the snoop bench alone compiles for about 17 minutes. The bridge's tests and planted-bug runs build in parallel and take longer on fewer cores. |
