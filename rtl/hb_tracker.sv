@@ -161,25 +161,19 @@ module hb_tracker
     end
   end
 
-  // The line buffer takes each retire as a line bit, which saves it a decode
-  // of the picked line index on its longest path.
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      trk_lb_retire_lines_s0[p] = '0;
-      for (int unsigned i = 0; i < NUM_TRK; i++) begin
-        if (pick_onehot_s0[p][i]) trk_lb_retire_lines_s0[p] |= line_onehot_s0[i];
-      end
-    end
-  end
-
   // RETIRE OUTPUTS
-  // The picked entry is an AND-OR select on the one-hot pick, which keeps the
-  // index encode and decode off the retire path.
+  // The picked entry and its line bit are AND-OR selects on the one-hot
+  // pick, which keeps an index encode and decode off the retire path. The
+  // line buffer takes each retire as a line bit for the same reason.
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       picked_s0[p] = '0;
+      trk_lb_retire_lines_s0[p] = '0;
       for (int unsigned i = 0; i < NUM_TRK; i++) begin
-        if (pick_onehot_s0[p][i]) picked_s0[p] |= entry_q[i];
+        if (pick_onehot_s0[p][i]) begin
+          picked_s0[p] |= entry_q[i];
+          trk_lb_retire_lines_s0[p] |= line_onehot_s0[i];
+        end
       end
     end
   end
