@@ -209,6 +209,7 @@ module hb_ingress_wpath
     staging_word_d.line = pq_wc_place_s0.line;
     staging_word_d.line_onehot = NUM_LINES'(1) << pq_wc_place_s0.line;
     staging_word_d.word = beat_word_s0;
+    staging_word_d.word_onehot = WORDS_PER_LINE'(1) << beat_word_s0;
     for (int unsigned b = 0; b < ACE_STRB_W; b++) begin
       if (word_strb_s0[b]) staging_word_d.data[b*8+:8] = word_data_s0[b*8+:8];
     end

@@ -37,41 +37,51 @@ module hb_lb_ram_arb
   typedef word_strb_t [WORDS_PER_LINE-1:0] line_words_t;
 
   // A line index would drive the select of every line's mask, so each
-  // request carries its line as one bit per line as well.
+  // request carries its line as one bit per line as well. Device words also
+  // carry their word as one bit per word, which keeps their word register
+  // off the lane selects here and in the line state.
   function automatic word_strb_t word_sel(input line_mask_vec_t sel,
                                           input logic [NUM_LINES-1:0] line_onehot,
-                                          input logic [WORD_IDX_W-1:0] word);
+                                          input logic [WORDS_PER_LINE-1:0] word_onehot);
     line_words_t words;
+    word_strb_t  picked;
     words = '0;
     for (int unsigned l = 0; l < NUM_LINES; l++) begin
       words |= line_onehot[l] ? line_words_t'(sel[l]) : '0;
     end
-    return words[word];
+    picked = '0;
+    for (int unsigned w = 0; w < WORDS_PER_LINE; w++) begin
+      picked |= word_onehot[w] ? words[w] : '0;
+    end
+    return picked;
   endfunction
 
   // FILL WRITES
-  word_strb_t                  fill_sel_s0;
-  word_strb_t                  fill_a_be_s0;
-  word_strb_t                  fill_b_be_s0;
-  logic       [RAM_ADDR_W-1:0] fill_addr_s0;
-  logic                        fill_write_s0;
+  word_strb_t                      fill_sel_s0;
+  word_strb_t                      fill_a_be_s0;
+  word_strb_t                      fill_b_be_s0;
+  logic       [    RAM_ADDR_W-1:0] fill_addr_s0;
+  logic       [WORDS_PER_LINE-1:0] fill_word_onehot_s0;
+  logic                            fill_write_s0;
 
   assign fill_write_s0 = ace_lb_fill_valid_q && ace_lb_fill_q.has_data;
-  assign fill_addr_s0  = ram_addr(ace_lb_fill_q.line, ace_lb_fill_q.word);
-  assign fill_sel_s0   = word_sel(line_all_sel_q, ace_lb_fill_q.line_onehot, ace_lb_fill_q.word);
-  assign fill_a_be_s0  = fill_write_s0 ? ~fill_sel_s0 : '0;
-  assign fill_b_be_s0  = fill_write_s0 ? fill_sel_s0 : '0;
+  assign fill_addr_s0 = ram_addr(ace_lb_fill_q.line, ace_lb_fill_q.word);
+  assign fill_word_onehot_s0 = WORDS_PER_LINE'(1) << ace_lb_fill_q.word;
+  assign fill_sel_s0 = word_sel(line_all_sel_q, ace_lb_fill_q.line_onehot, fill_word_onehot_s0);
+  assign fill_a_be_s0 = fill_write_s0 ? ~fill_sel_s0 : '0;
+  assign fill_b_be_s0 = fill_write_s0 ? fill_sel_s0 : '0;
 
   // READ REQUEST
-  logic    [RAM_ADDR_W-1:0] snp_addr_s0;
-  logic    [RAM_ADDR_W-1:0] ace_addr_s0;
-  logic                     snp_fire_s0;
-  logic                     ace_fire_s0;
+  logic    [    RAM_ADDR_W-1:0] snp_addr_s0;
+  logic    [    RAM_ADDR_W-1:0] ace_addr_s0;
+  logic                         snp_fire_s0;
+  logic                         ace_fire_s0;
   // verilator lint_off UNUSEDSIGNAL
-  ram_rd_t                  rd_req_s0;  // the address is formed from each reader's index
+  ram_rd_t                      rd_req_s0;  // the address is formed from each reader's index
   // verilator lint_on UNUSEDSIGNAL
-  logic    [RAM_ADDR_W-1:0] rd_addr_s0;
-  logic                     rd_fire_s0;
+  logic    [    RAM_ADDR_W-1:0] rd_addr_s0;
+  logic    [WORDS_PER_LINE-1:0] rd_word_onehot_s0;
+  logic                         rd_fire_s0;
 
   // Neither reader ever reads a line that is being filled. The guard keeps
   // the macro legal should that ever change.
@@ -85,6 +95,7 @@ module hb_lb_ram_arb
   assign rd_fire_s0 = snp_fire_s0 || ace_fire_s0;
   assign rd_req_s0 = snp_lb_ram_rd_valid_s0 ? snp_lb_ram_rd_s0 : ace_lb_ram_rd_s0;
   assign rd_addr_s0 = snp_lb_ram_rd_valid_s0 ? snp_addr_s0 : ace_addr_s0;
+  assign rd_word_onehot_s0 = WORDS_PER_LINE'(1) << rd_req_s0.word;
 
   // DEVICE WORD NEEDS
   word_strb_t [NUM_PORTS-1:0]                 word_a_be_s0;
@@ -95,7 +106,7 @@ module hb_lb_ram_arb
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       word_strb_t sel;
-      sel = word_sel(line_all_sel_q, ing_lb_word_q[p].line_onehot, ing_lb_word_q[p].word);
+      sel = word_sel(line_all_sel_q, ing_lb_word_q[p].line_onehot, ing_lb_word_q[p].word_onehot);
       word_a_be_s0[p] = ing_lb_word_q[p].strb & sel;
       word_b_be_s0[p] = ing_lb_word_q[p].strb & ~sel;
       word_addr_s0[p] = ram_addr(ing_lb_word_q[p].line, ing_lb_word_q[p].word);
@@ -227,7 +238,7 @@ module hb_lb_ram_arb
 
   always_ff @(posedge clk) begin
     if (rd_fire_s0) begin
-      rd_from_b_q <= word_sel(line_all_sel_q, rd_req_s0.line_onehot, rd_req_s0.word) ^
+      rd_from_b_q <= word_sel(line_all_sel_q, rd_req_s0.line_onehot, rd_word_onehot_s0) ^
           {ACE_STRB_W{rd_req_s0.pending}};
     end
   end

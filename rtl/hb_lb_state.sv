@@ -98,9 +98,10 @@ module hb_lb_state
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       retire_span_s0[p] = span_mask(trk_lb_retire_s0[p].byte_lo, trk_lb_retire_s0[p].byte_hi);
-      word_fire_s0[p] = ing_lb_word_valid_q[p] && lb_ing_word_ready_s0[p];
-      word_lanes_s0[p] = '0;
-      word_lanes_s0[p][ing_lb_word_q[p].word] = ing_lb_word_q[p].strb;
+      word_fire_s0[p]   = ing_lb_word_valid_q[p] && lb_ing_word_ready_s0[p];
+      for (int unsigned w = 0; w < WORDS_PER_LINE; w++) begin
+        word_lanes_s0[p][w] = ing_lb_word_q[p].word_onehot[w] ? ing_lb_word_q[p].strb : '0;
+      end
       word_mask_s0[p] = LINE_BYTES'(word_lanes_s0[p]);
     end
   end

@@ -213,14 +213,15 @@ package hb_pkg;
   } trk_alloc_t;
 
   typedef struct packed {
-    logic [TRK_IDX_W-1:0]  trk;
-    logic [LINE_IDX_W-1:0] line;
-    logic [NUM_LINES-1:0]  line_onehot;  // the same line as one bit, for the per-line selects
-    logic [WORD_IDX_W-1:0] word;
-    logic [ACE_STRB_W-1:0] strb;
-    logic [ACE_DATA_W-1:0] data;
-    logic                  piece_end;    // last word of the piece
-    logic                  burst_err;    // WLAST mismatch, only on the last word of a burst
+    logic [TRK_IDX_W-1:0]      trk;
+    logic [LINE_IDX_W-1:0]     line;
+    logic [NUM_LINES-1:0]      line_onehot;  // the same line as one bit, for the per-line selects
+    logic [WORD_IDX_W-1:0]     word;
+    logic [WORDS_PER_LINE-1:0] word_onehot;  // the same word as one bit, for the lane selects
+    logic [ACE_STRB_W-1:0]     strb;
+    logic [ACE_DATA_W-1:0]     data;
+    logic                      piece_end;    // last word of the piece
+    logic                      burst_err;    // WLAST mismatch, only on the last word of a burst
   } dev_word_t;
 
   typedef struct packed {

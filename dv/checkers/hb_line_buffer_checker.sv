@@ -83,6 +83,11 @@ module hb_line_buffer_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         ing_lb_word_valid_q[p] |->
         (ing_lb_word_q[p].line_onehot == (NUM_LINES'(1) << ing_lb_word_q[p].line)));
+
+    word_word_onehot_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_lb_word_valid_q[p] |->
+        (ing_lb_word_q[p].word_onehot == (WORDS_PER_LINE'(1) << ing_lb_word_q[p].word)));
   end
 
   fill_line_onehot_a :

@@ -328,6 +328,7 @@ module hb_lb_snoop_formal
         assume (entry_q[ing_lb_word_q[p].trk].port == PORT_IDX_W'(p));
         assume (ing_lb_word_q[p].line == entry_q[ing_lb_word_q[p].trk].line);
         assume (ing_lb_word_q[p].line_onehot == (NUM_LINES'(1) << ing_lb_word_q[p].line));
+        assume (ing_lb_word_q[p].word_onehot == (WORDS_PER_LINE'(1) << ing_lb_word_q[p].word));
         assume (ing_lb_word_q[p].word == entry_q[ing_lb_word_q[p].trk].next_word);
         assume (ing_lb_word_q[p].piece_end
             == (ing_lb_word_q[p].word == entry_q[ing_lb_word_q[p].trk].last_word));

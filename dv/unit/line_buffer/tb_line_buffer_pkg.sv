@@ -551,6 +551,7 @@ package tb_line_buffer_pkg;
           wt.line = LINE_IDX_W'(wd.piece.line);
           wt.line_onehot = NUM_LINES'(1) << wd.piece.line;
           wt.word = WORD_IDX_W'(wd.word);
+          wt.word_onehot = WORDS_PER_LINE'(1) << wd.word;
           wt.strb = wd.strb;
           wt.data = wd.data;
           wt.piece_end = wd.piece_end;
