@@ -27,8 +27,9 @@ Conventions
   the index, which forms the RAM address, and as one bit per line
   (``line_onehot``). A write response and a snoop take carry only the bits.
   A fill beat and a write response give an error as the line's bit too
-  (``err_onehot``). The per-line logic and the slot selects use the bits,
-  so that neither an index nor an error bit drives every line.
+  (``err_onehot``), and a device word carries its word as one bit per word
+  as well (``word_onehot``). The per-line logic and the slot selects use
+  the bits, so that neither an index nor an error bit drives every line.
 
 Ingress to line buffer: pieces
 ------------------------------

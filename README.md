@@ -50,7 +50,7 @@ Each write takes a 64-byte line buffer, gains Unique ownership of its line witho
 ## Changes since 1.1
 
 - The SDC gives both clocks a setup uncertainty for a 1% cycle-to-cycle jitter of the 80 MHz source (0.125 ns). Before the clock tree exists, the bridge's clock also carries the largest insertion spread of the latest layout's tree (0.751 ns) for setup and hold, and the layout drops that term once the tree is built. A 0.05 ns hold margin covers the tree's on-chip variation. Every output drives a peer flop's D pin and 200 um of wire (0.037 pF), and every data input is driven by a flop of the library.
-- With that SDC, `make synth` meets the clock at full size. A line that one unit names to the line buffer's per-line logic arrives as one bit per line, fills and write responses give their error as the line's bit, and the line buffer's request registers and snoop lock keep one-hot copies of their lines, so no register bit drives every line. The error log selects its address with the response's own per-line event. The ownership queue's head hold is formed for the head line alone, the tracker selects its retiring entry with a one-hot pick, and the allocation stage applies the hold-back of full lines itself instead of reading it back from the eviction unit.
+- With that SDC, `make synth` meets the clock at full size. A line that one unit names to the line buffer's per-line logic arrives as one bit per line, fills and write responses give their error as the line's bit, device words also carry their word as one bit per word, and the line buffer's request registers and snoop lock keep one-hot copies of their lines, so no register bit drives every line. The error log selects its address with the response's own per-line event. The ownership queue's head hold is formed for the head line alone, the tracker selects its retiring entry with a one-hot pick, and the allocation stage applies the hold-back of full lines itself instead of reading it back from the eviction unit.
 - The testbench checks commit order through every stream link. Order is transitive through strict writes of other IDs, each piece gets an earliest commit cycle from the writes it is ordered behind, and snoop data, WriteBack data, each WriteNoSnoop and each device B are checked against it. The new test `order_chain` forms a chain linked only through a strict write of another ID.
 - The interface specification now settles reads of write-only registers, when a read reorder slot is freed, the ranges and window offsets that depend on the build's sizes, a `DRAIN_TIMEOUT` lowered during a drain, a `DROP_STICKY` clear against writes in flight, error read bursts, what ends an apply and when software sees it, and the overlap of a window whose last page is below its first.
 - Every make target covers each block that has it, and `BLOCK=iocb` or `BLOCK=l2` runs it for one.
@@ -127,8 +127,8 @@ Figures from the runs of release 1.1, each on a clean clone with an empty HOME, 
 | line and branch coverage of `rtl/` | at least 90% | 99.6% of lines (2,026 of 2,034), 98.6% of branches (3,180 of 3,224), exclusions with reasons, 1 cover point not reached (known issue 4) | `make coverage` |
 | planted test bugs | every row killed, at most two waived | 34 rows: 32 killed, 2 waived as equivalent with their reasons (m16, m33), none timed out or left unbuilt. m38 and m39, drawn to replace the rows of the removed FIFO flush input, are among the killed | `make mutants` |
 | protocol models | no error within five minutes | message model at two streams and four lines, a stream's second piece may join the first piece's burst: 911,598 states, no error, 94 s. Pipeline model with a two-piece burst and per-burst B entries: 97,887 states, no error, 55 s | `make model` |
-| setup slack at 12.5 ns, slow corner, unplaced | at least 0 ns | +0.341 ns, TNS 0, with the SDC's clock uncertainty, output load and input drive, the bridge's clock at the late insertion delay (2.086 ns), which also times the outputs (ports +4.605 ns). Input paths with the clock at the early figure (0.903 ns): +2.766 ns. The worst path runs from a tracker entry through the retire pick and the line state to the ownership request queue. No register other than the reset synchronizer drives more than 18 loads | `make synth` |
-| cells and area, full size | none set | 304,272 cells, 5.73 mm2 (line buffer 149,776 cells, RAM macros 1.16 mm2) | `make synth` |
+| setup slack at 12.5 ns, slow corner, unplaced | at least 0 ns | +0.387 ns, TNS 0, with the SDC's clock uncertainty, output load and input drive, the bridge's clock at the late insertion delay (2.086 ns), which also times the outputs (ports +4.555 ns). Input paths with the clock at the early figure (0.903 ns): +2.383 ns. The worst path runs from a tracker entry through the retire pick and the line state to the ownership request queue. Apart from the reset synchronizer, no register drives more than 27 loads | `make synth` |
+| cells and area, full size | none set | 305,618 cells, 5.75 mm2 (line buffer 151,821 cells, RAM macros 1.16 mm2) | `make synth` |
 | layout at reduced sizes | every net routed, no DRC violation, no negative slack at either corner | missed after three attempts, no routed result (known issue 1). Third attempt, on a 2,200 um die: clock insertion 1.669 to 2.420 ns (slow) and 0.978 to 1.633 ns (fast), setup +0.01 ns and hold +0.20 ns after the clock tree repair, global routing with no overflow at 16.8% usage, setup +0.01 ns and hold +0.20 ns at the worse corner on global-route parasitics after the antenna repair and the second repair, one antenna violation left to the detailed router. Detailed routing had 78,486 violations after its first pass and 50,908 after its second (of up to 64), and was stopped in its third pass after about two hours and ten minutes of routing. Best clock spread remains the first attempt's 0.52 ns (slow) and 0.48 ns (fast) on the 1,800 um die | `make pnr` |
 | gate-level, netlists of the layout build | every control output known after reset from X, one top-level test passes | passes on two netlists of the third layout attempt: the netlist written from its database after global routing by OpenROAD `write_verilog` outside the project's targets (placed, with the clock tree and every repair buffer, 77,207 cells) and its synthesized netlist. On each, every control output is known after reset from X in Icarus and every valid and ready is low in reset, and `smoke` passes on the flattened netlist in Verilator with flops starting at 1, memory compared with the reference model (938 s and 777 s). Not run on a routed netlist, for there is none (known issue 2) | `make gate` (with `GATE_NETLIST` set to each netlist) |
 
