@@ -104,13 +104,13 @@ Each write takes a 64-byte line buffer, gains Unique ownership of its line witho
 | `make pnr` | OpenROAD flow layout at the reduced sizes, then `syn/pnr_report.sh` prints routing, DRC, slack at both corners and area by unit, failing on a missing or unparsed report (outside CI, several hours, see known issue 1) |
 | `make gate` | gate-level checks of the layout build: reset from X in Icarus with every control output known, and `smoke` on the netlist in Verilator (outside CI, after `make pnr` or with `GATE_NETLIST`) |
 
-Every target above runs for each block that has it, and `BLOCK=iocb` or `BLOCK=l2` runs it for one block only. The shared L2 has `make lint`, `make elab`, `make test` and `make model` so far, and asking for another of its targets fails with a message. The test command is `make test`. CI runs `.ci/run`, which installs what is missing and runs lint, elab, test, formal, coverage and mutants. For release 1.1 the whole run took 67 minutes on 8 cores shared with a soak, the gate-level checks and a layout (lint 11 s, elab 14 s, test 721 s, formal 337 s, coverage 16 s, mutants 2,933 s). On the current tree, `.ci/run` on a clean clone with an empty HOME passed in 2,199 s on 8 cores (lint 13 s, elab 14 s, test 1,576 s, formal 199 s, coverage 7 s, mutants 390 s). Most of the test time goes to the L2 bench builds, which run one after another (known issue 29). Rumur is installed with `apt-get install rumur` for `make model`.
+Every target above runs for each block that has it, and `BLOCK=iocb` or `BLOCK=l2` runs it for one block only. The shared L2 has `make lint`, `make elab`, `make test` and `make model` so far, and asking for another of its targets fails with a message. The test command is `make test`. CI runs `.ci/run`, which installs what is missing and runs lint, elab, test, formal, coverage and mutants. For release 1.1 the whole run took 67 minutes on 8 cores shared with a soak, the gate-level checks and a layout (lint 11 s, elab 14 s, test 721 s, formal 337 s, coverage 16 s, mutants 2,933 s). On the current tree, `.ci/run` on a clean clone with an empty HOME passed in 2,179 s on 8 cores (lint 14 s, elab 14 s, test 1,565 s, formal 178 s, coverage 10 s, mutants 398 s). Most of the test time goes to the L2 bench builds, which run one after another (known issue 29). Rumur is installed with `apt-get install rumur` for `make model`.
 
 The full-size bridge is synthesized and timed by `make synth` only. `make pnr` lays it out at reduced sizes (`HB_SIZE=reduced` in `syn/config.mk`: 4 line buffers, 4 write trackers, 4 address windows and 4 read reorder slots). That build also sets 2-bit AXI IDs (`HB_AXI_ID_W=2`) and an 8-beat W buffer (`HB_WBUF_DEPTH=8`), keeps every other port width and all 12 SRAM macros, and comes to 61,066 cells after synthesis (12 of them the macros), above the 40,000 the flow lays out comfortably (known issue 3).
 
 ## Measured results
 
-Figures from the runs of release 1.1, each on a clean clone with an empty HOME, except where a row says otherwise. `make soak`, `make gate`, `make pnr` and `make model` have not run since 1.1, so their rows describe the 1.1 tree. `make test` (bridge, 230 runs), `make test TB_SIZE=reduced`, `make formal` and `make synth` ran on the current RTL, `make synth` outside the project's CI in a copy of the tree with the current SDC and RTL. The `.ci/run` figures below the table are the 1.1 run's. Synthesis timing comes from the unplaced netlist, so its paths carry no wire delay, and a net that synthesis leaves unbuffered carries its whole load.
+Figures from the runs of release 1.1, each on a clean clone with an empty HOME, except where a row says otherwise. `make soak`, `make gate`, `make pnr` and `make model` have not run since 1.1, so their rows describe the 1.1 tree. `make test` (bridge, 230 runs), `make test TB_SIZE=reduced`, `make formal`, `make coverage`, `make mutants` and `make synth` ran on the current RTL, `make synth` outside the project's CI in a copy of the tree with the current SDC and RTL. The `.ci/run` figures below the table are the 1.1 run's. Synthesis timing comes from the unplaced netlist, so its paths carry no wire delay, and a net that synthesis leaves unbuffered carries its whole load.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
@@ -123,8 +123,8 @@ Figures from the runs of release 1.1, each on a clean clone with an empty HOME, 
 | regression | every run passes | 230 of 230 runs pass, no known failure listed | `make test` |
 | regression at the layout's reduced sizes | none set | 143 runs pass, 39 skip with their reasons (known issue 21), none fail | `make test TB_SIZE=reduced` |
 | system test soak | every seed passes | `system_random` seeds 1 to 200 and `apply_bound_random` seeds 1 to 100: all 300 pass. The run was split in two invocations of the target on one build (seeds 1 to 81 of `system_random`, then the rest), to give it more parallel runs once the CI run had finished | `make soak` |
-| formal proofs | every property proved | 71 of 71 in 195 s on the current RTL: tracker ordering over bursts, exactly once, drop, placement, progress and the retire report (9, each unbounded at 4 entries and to depth 10 at full size, 18 results), CR bound (2, unbounded at 4 lines), apply bound (2, unbounded by k-induction at 2 windows), epoch switch only with the changing windows' lines closed and the affected ports idle (2, unbounded at 2 windows), unknown class-0 R and B IDs at reduced sizes (4, unbounded at 4 lines), exclusive ownership, WriteBack only from owned lines, no WriteBack of a taken line and the CR bound per line with 10 strengthening invariants (14, each unbounded by k-induction at 2 and at 4 lines, 28 results), a second fill after a snoop and its WriteBack (2 covers, reached), one B per AW in AW order per port, no B while a piece of its burst is live, B entries per burst, W beats consumed once and the decode table per burst (8, depth 16 at 4 entries and 2 lines) and 5 covers that reach those checks | `make formal` |
-| line and branch coverage of `rtl/` | at least 90% | 99.6% of lines (2,026 of 2,034), 98.6% of branches (3,180 of 3,224), exclusions with reasons, 1 cover point not reached (known issue 4) | `make coverage` |
+| formal proofs | every property proved | 71 of 71 in 178 s on the current RTL: tracker ordering over bursts, exactly once, drop, placement, progress and the retire report (9, each unbounded at 4 entries and to depth 10 at full size, 18 results), CR bound (2, unbounded at 4 lines), apply bound (2, unbounded by k-induction at 2 windows), epoch switch only with the changing windows' lines closed and the affected ports idle (2, unbounded at 2 windows), unknown class-0 R and B IDs at reduced sizes (4, unbounded at 4 lines), exclusive ownership, WriteBack only from owned lines, no WriteBack of a taken line and the CR bound per line with 10 strengthening invariants (14, each unbounded by k-induction at 2 and at 4 lines, 28 results), a second fill after a snoop and its WriteBack (2 covers, reached), one B per AW in AW order per port, no B while a piece of its burst is live, B entries per burst, W beats consumed once and the decode table per burst (8, depth 16 at 4 entries and 2 lines) and 5 covers that reach those checks | `make formal` |
+| line and branch coverage of `rtl/` | at least 90% | on the current RTL 99.6% of lines (2,062 of 2,070), 98.7% of branches (3,280 of 3,324), exclusions with reasons, 1 cover point not reached (known issue 4) | `make coverage` |
 | planted test bugs | every row killed, at most two waived | 34 rows: 32 killed, 2 waived as equivalent with their reasons (m16, m33), none timed out or left unbuilt. m38 and m39, drawn to replace the rows of the removed FIFO flush input, are among the killed | `make mutants` |
 | protocol models | no error within five minutes | message model at two streams and four lines, a stream's second piece may join the first piece's burst: 911,598 states, no error, 94 s. Pipeline model with a two-piece burst and per-burst B entries: 97,887 states, no error, 55 s | `make model` |
 | setup slack at 12.5 ns, slow corner, unplaced | at least 0 ns | +0.387 ns, TNS 0, with the SDC's clock uncertainty, output load and input drive, the bridge's clock at the late insertion delay (2.086 ns), which also times the outputs (ports +4.555 ns). Input paths with the clock at the early figure (0.903 ns): +2.383 ns. The worst path runs from a tracker entry through the retire pick and the line state to the ownership request queue. Apart from the reset synchronizer, no register drives more than 27 loads | `make synth` |
