@@ -50,7 +50,7 @@ Each write takes a 64-byte line buffer, gains Unique ownership of its line witho
 ## Changes since 1.1
 
 - The SDC gives both clocks a setup uncertainty for a 1% cycle-to-cycle jitter of the 80 MHz source (0.125 ns). Before the clock tree exists, the bridge's clock also carries the largest insertion spread of the latest layout's tree (0.751 ns) for setup and hold, and the layout drops that term once the tree is built. A 0.05 ns hold margin covers the tree's on-chip variation. Every output drives a peer flop's D pin and 200 um of wire (0.037 pF), and every data input is driven by a flop of the library.
-- With that SDC, `make synth` meets the clock at full size. A line that one unit names to the line buffer's per-line logic arrives as one bit per line, fills and write responses give their error as the line's bit, device words also carry their word as one bit per word, and the line buffer's request registers and snoop lock keep one-hot copies of their lines, so no register bit drives every line. The error log selects its address with the response's own per-line event. The ownership queue's head hold is formed for the head line alone, the tracker selects its retiring entry with a one-hot pick, and the allocation stage applies the hold-back of full lines itself instead of reading it back from the eviction unit.
+- With that SDC, `make synth` meets the clock at full size. A line that one unit names to the line buffer's per-line logic arrives as one bit per line, fills and write responses give their error as the line's bit, device words also carry their word as one bit per word, and the line buffer's request registers and snoop lock keep one-hot copies of their lines, so that no index or error bit drives every line. The error log selects its address with the response's own per-line event. The ownership queue's head hold is formed for the head line alone, the tracker selects its retiring entry with a one-hot pick, and the allocation stage applies the hold-back of full lines itself instead of reading it back from the eviction unit.
 - The testbench checks commit order through every stream link. Order is transitive through strict writes of other IDs, each piece gets an earliest commit cycle from the writes it is ordered behind, and snoop data, WriteBack data, each WriteNoSnoop and each device B are checked against it. The new test `order_chain` forms a chain linked only through a strict write of another ID.
 - The interface specification now settles reads of write-only registers, when a read reorder slot is freed, the ranges and window offsets that depend on the build's sizes, a `DRAIN_TIMEOUT` lowered during a drain, a `DROP_STICKY` clear against writes in flight, error read bursts, what ends an apply and when software sees it, and the overlap of a window whose last page is below its first.
 - Every make target covers each block that has it, and `BLOCK=iocb` or `BLOCK=l2` runs it for one.
