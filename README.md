@@ -110,7 +110,7 @@ The full-size bridge is synthesized and timed by `make synth` only. `make pnr` l
 
 ## Measured results
 
-Figures from the runs of release 1.1, each on a clean clone with an empty HOME, except where a row says otherwise. `make soak`, `make gate`, `make pnr` and `make model` have not run since 1.1, so their rows describe the 1.1 tree. `make test` (bridge, 230 runs), `make test TB_SIZE=reduced`, `make formal`, `make coverage`, `make mutants` and `make synth` ran on the current RTL, `make synth` outside the project's CI in a copy of the tree with the current SDC and RTL. The `.ci/run` figures below the table are the 1.1 run's. Synthesis timing comes from the unplaced netlist, so its paths carry no wire delay, and a net that synthesis leaves unbuffered carries its whole load.
+Figures from the runs of release 1.1, each on a clean clone with an empty HOME, except where a row says otherwise. `make soak`, `make gate`, `make pnr` and `make model` have not run since 1.1, so their rows describe the 1.1 tree. `make test` (bridge, 230 runs), `make test TB_SIZE=reduced`, `make formal`, `make coverage`, `make mutants` and `make synth` ran on the current RTL, `make synth` outside the project's CI in a copy of the tree with the current SDC and RTL. Synthesis timing comes from the unplaced netlist, so its paths carry no wire delay, and a net that synthesis leaves unbuffered carries its whole load.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
